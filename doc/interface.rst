@@ -1,0 +1,699 @@
+Watton-LBIST interface specification
+====================================
+
+Watton-LBIST (wtn) is placed between one digital domain and the rest of the chip.
+In functional mode it passes the system clock to the domain and stays idle. In a
+test session it quiesces the domain through the Q-Channel, isolates it, loads the
+160 scan chains from the PRPG or from the ATE decompressor, clocks capture through
+its own clock controller, compacts the unloads into the MISR or onto the ATE
+channels, and returns the domain through a functional reset. An LBIST session is
+a fixed sequence of counted phases, so its length is computed before it starts
+and reported in PREDICT.
+
+This document gives what is seen at the ports and in the registers. It is the
+reference for the reference model and the tests. The constant tables are listed
+in :doc:`tables`.
+
+Conventions
+-----------
+
+Edges are rising edges of clk_sys, numbered from a stated origin. A signal
+"sampled at edge e" is the value held in the cycle that ends at edge e. A
+register "set at edge e" takes its new value just after edge e, so it is seen
+from the next edge on. A dom_clk "pulse at edge e" is a rising edge of
+dom_clk[g] that coincides with clk_sys edge e. Bit 0 is the least significant
+bit. Values in hexadecimal carry the prefix 0x.
+
+Ports
+-----
+
+The three input clocks are asynchronous to each other.
+
+====================  =====  =====  ==========  ==============================================
+Port                  Dir    Width  Clock       Description
+====================  =====  =====  ==========  ==============================================
+clk_sys               in     1      own         System clock, 64 MHz. Also shifts, launches and captures in LBIST.
+rst_sys_n             in     1      async       System domain reset, active low.
+clk_tst               in     1      own         Tester scan clock, 32 MHz. Parked low when stopped.
+rst_tst_n             in     1      async       Tester domain reset, active low.
+tck                   in     1      own         JTAG clock, 16 MHz.
+trst_n                in     1      async       JTAG reset, active low.
+psel                  in     1      clk_sys     APB4 slave select.
+penable               in     1      clk_sys     APB4 enable.
+pwrite                in     1      clk_sys     APB4 write.
+paddr                 in     12     clk_sys     APB4 byte address.
+pwdata                in     32     clk_sys     APB4 write data.
+pstrb                 in     4      clk_sys     APB4 write strobes.
+pprot                 in     3      clk_sys     APB4 protection, not checked.
+prdata                out    32     clk_sys     APB4 read data.
+pready                out    1      clk_sys     APB4 ready.
+pslverr               out    1      clk_sys     APB4 error.
+otp_psel              out    1      clk_sys     APB4 master select to the OTP controller.
+otp_penable           out    1      clk_sys     APB4 master enable.
+otp_pwrite            out    1      clk_sys     Always 0.
+otp_paddr             out    32     clk_sys     OTP byte address.
+otp_pwdata            out    32     clk_sys     Always 0.
+otp_pstrb             out    4      clk_sys     Always 0.
+otp_pprot             out    3      clk_sys     Always 0.
+otp_prdata            in     32     clk_sys     OTP read data.
+otp_pready            in     1      clk_sys     OTP ready.
+otp_pslverr           in     1      clk_sys     OTP error.
+qreq_n                out    1      clk_sys     Q-Channel quiesce request, active low. Reset value 1.
+qaccept_n             in     1      async       Q-Channel accept, active low.
+qdeny                 in     1      async       Q-Channel deny.
+qactive               in     1      async       Q-Channel activity from the domain's clock controller.
+tms                   in     1      tck         JTAG mode select.
+tdi                   in     1      tck         JTAG data in.
+tdo                   out    1      tck         JTAG data out, changes on the falling edge of tck.
+tdo_en                out    1      tck         High while tdo is driven (Shift-IR and Shift-DR).
+dom_clk               out    4      generated   Gated capture group clocks of the domain.
+dom_se                out    1      clk_sys     Scan enable, 1 = shift.
+dom_si                out    160    see text    Scan chain inputs.
+dom_so                in     160    see text    Scan chain outputs.
+dom_rst_n             out    1      clk_sys     Domain reset, active low, synchronous in the domain.
+dom_test_mode         out    1      clk_sys     Domain test mode.
+dom_iso_en            out    1      clk_sys     Input isolation of the domain.
+dom_hold_en           out    1      clk_sys     Output hold of the domain.
+dom_mem_bypass        out    1      clk_sys     Memory output bypass.
+ate_si                in     8      clk_tst     ATE scan-in channels.
+ate_so                out    8      clk_tst     ATE scan-out channels, registered.
+fault_det             out    1      clk_sys     Logic fault found (FAULT.DET).
+fault_inf             out    1      clk_sys     Test not completed or internal error (FAULT.INF).
+irq                   out    1      clk_sys     Interrupt, OR of IRQ_STATUS and IRQ_EN.
+====================  =====  =====  ==========  ==============================================
+
+dom_si and dom_so are timed by clk_sys in LBIST and by clk_tst in ATE sessions.
+Chain i is dom_si[i] to dom_so[i]. The domain's flip-flops are assigned to the
+four capture groups, one per dom_clk bit. Outside a session and during any reset
+every dom_clk is a free-running copy of clk_sys.
+
+Clock and reset domains
+-----------------------
+
+==========  ======================  ===========================================================
+Domain      Reset                   Contents seen at the ports
+==========  ======================  ===========================================================
+system      rst_sys_n               APB slave, OTP master, Q-Channel, domain control, dom_clk, fault lines, irq
+tester      rst_tst_n               ate_si, ate_so, the tester half of the clock mux
+JTAG        trst_n, Test-Logic-Reset TAP, tdo, tdo_en, COMP_CFG, the register network
+==========  ======================  ===========================================================
+
+Every reset input passes through a two-stage reset synchronizer. Resets are
+synchronous inside each domain, except the TAP controller, the JTAG registers
+and the tester-domain control flops that feed the system domain, which are reset
+asynchronously by trst_n and rst_tst_n. In the vehicle tck and clk_tst do not
+run, so a synchronous reset would never take effect there, and a request flop
+that powered up set would cross into the system domain as a random register
+write or ATE start. The system domain also ignores every request from the JTAG
+and tester domains while their synchronized reset is asserted.
+
+Register map
+------------
+
+The APB slave decodes paddr[11:0]. Registers are 32 bits at word addresses.
+Reserved bits read 0 and are ignored on writes.
+
+==========  ==============  ======  ============  ============================================
+Offset      Name            Access  Reset         Description
+==========  ==============  ======  ============  ============================================
+0x000       ID              RO      0x5754_4E01   Block identification.
+0x004       CFG_SESSION     RW      0x9604_0010   Session configuration.
+0x008       CFG_CAPTURE     RW      0x0000_2222   Capture trains.
+0x00C       CFG_QCH         RW      0x0010_1003   Q-Channel and domain reset.
+0x010       CFG_QTIMEOUT    RW      0x0001_0000   Q-Channel timeout in clk_sys cycles, bits [23:0].
+0x014       CFG_OTP_BASE    RW      0x0000_0000   OTP byte address of the record sets, bits [31:2].
+0x018       CFG_OTP         RW      0x0000_1002   OTP retries and PREADY timeout.
+0x01C       CFG_DIAG        RW      0x0000_0000   Bit 0 ENABLE: rerun the first failing slice.
+0x020       CMD             WO      0x0000_0000   Command. Reads return 0.
+0x024       STATUS          RO      see below     Session status.
+0x028       PREDICT         RO      0x0000_0000   Predicted session length in clk_sys cycles.
+0x02C       CYCLES          RO      0x0000_0000   Measured session length.
+0x030       FAIL_MAP        RO      0x0000_0000   Bit i: slice index i mismatched.
+0x034       ERR             RO      0x0000_0000   Error code and slice.
+0x038       FAULT           RW1C    0x0000_0000   Bit 0 DET, bit 1 INF. Drive fault_det and fault_inf.
+0x03C       IRQ_EN          RW      0x0000_0000   Interrupt enables, layout of IRQ_STATUS.
+0x040       IRQ_STATUS      RW1C    0x0000_0000   Bit 0 DONE, bit 1 ERR, bit 2 DIAG.
+0x044       DIAG            RO      0x0000_0000   Diagnosis result.
+0x048       DIAG_ROW        RW      0x0000_0000   Capture buffer row, bits [7:0], 0 to 149.
+0x04C       MISR_LO         RO      0x0000_0000   MISR bits [31:0], live.
+0x050       MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
+0x054       COMP_STATUS     RO      0x0000_0000   ATE compression status.
+0x060-0x070 DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
+0x080-0x090 ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
+==========  ==============  ======  ============  ============================================
+
+CFG_SESSION
+^^^^^^^^^^^
+
+=======  ============  ==========================================================
+Bits     Field         Description
+=======  ============  ==========================================================
+[1:0]    MODE          0 SLICE, 1 KEYON. Values 2 and 3 are refused at RUN.
+[2]      STOP_ON_FAIL  End a KEYON session at the boundary after a failing slice.
+[9:4]    SLICES        Slices of a KEYON session, 1 to 32. Reset 1.
+[20:10]  PATS          Patterns per slice P, 16 to 1024 in steps of 16. Reset 256.
+[31:24]  CHAIN_LEN     Shift cycles per window C, 1 to 150. Reset 150.
+=======  ============  ==========================================================
+
+CFG_CAPTURE
+^^^^^^^^^^^
+
+=======  ============  ==========================================================
+Bits     Field         Description
+=======  ============  ==========================================================
+[3:0]    PULSES0       Pulses n_0 of group 0, 1 to 4. Reset 2.
+[7:4]    PULSES1       Pulses of group 1. Reset 2.
+[11:8]   PULSES2       Pulses of group 2. Reset 2.
+[15:12]  PULSES3       Pulses of group 3. Reset 2.
+[19:16]  GROUP_MASK    Bit g set: group g gets no capture pulse. 0xF is refused.
+[20]     STAGGER       0: groups pulse together. 1: one group after another.
+=======  ============  ==========================================================
+
+CFG_QCH
+^^^^^^^
+
+=======  ============  ==========================================================
+Bits     Field         Description
+=======  ============  ==========================================================
+[3:0]    RETRIES       Requests repeated after a denial. Reset 3.
+[15:8]   RETRY_WAIT    Cycles between QDENY falling and the next request. Reset 16.
+[23:16]  RESET_HOLD    Cycles dom_rst_n stays asserted after isolation release, 1 to 255. Reset 16.
+[31]     WAKE_ABORT    QACTIVE high during an owned session aborts it.
+=======  ============  ==========================================================
+
+CFG_OTP
+^^^^^^^
+
+=======  ==============  ========================================================
+Bits     Field           Description
+=======  ==============  ========================================================
+[3:0]    RETRIES         Retries of a record after PSLVERR, CRC mismatch or zero seed. Reset 2.
+[15:8]   PREADY_TIMEOUT  Access cycles with otp_pready low before a transfer times out, 1 to 255. Reset 16.
+=======  ==============  ========================================================
+
+CMD
+^^^
+
+=======  ======  ==============================================================
+Bits     Field   Description
+=======  ======  ==============================================================
+[3:0]    OP      1 RUN, 2 RUN_SLICE, 3 ABORT, 4 CLEAR. Other values are refused.
+[12:8]   SLICE   Slice index for RUN in SLICE mode and for RUN_SLICE.
+=======  ======  ==============================================================
+
+STATUS
+^^^^^^
+
+=======  ============  ==========================================================
+Bits     Field         Description
+=======  ============  ==========================================================
+[0]      BUSY          A session runs, from the accepted command to its release.
+[1]      DONE          The last session has ended.
+[2]      PASS          The last session ran every slice and every slice matched.
+[3]      FAIL          A slice of the last session mismatched.
+[4]      ABORTED       The last session was shortened by an abort.
+[5]      DIAG_PENDING  A diagnostic session is scheduled or running.
+[6]      READY         A RUN would not be refused for busy, lockout or an open OTP transfer.
+[7]      OTP_OPEN      An OTP transfer that timed out is still open.
+[11:8]   PHASE         0 IDLE, 1 FETCH, 2 QUIESCE, 3 DENY_WAIT, 4 ENTER, 5 SHIFT, 6 CAPTURE, 7 SLICE_END, 8 EXIT, 9 RELEASE, 10 ATE, 11 LOCKOUT.
+[16:12]  SLICE         Slice index of the current or last slice.
+[17]     WAKE_SEEN     QACTIVE rose during an owned session with WAKE_ABORT clear.
+[18]     DIAG_SESSION  The current or last session is a diagnostic session.
+[19]     ATE           The current or last session is an ATE session.
+=======  ============  ==========================================================
+
+After a system reset STATUS reads PHASE = LOCKOUT with READY = 0 until the
+lockout of the reset section has ended, then 0x0000_0040.
+
+ERR, DIAG and COMP_STATUS
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+ERR bits [3:0] hold the code and bits [8:4] the slice index of an OTP error.
+The codes are 0 NONE, 1 CFG, 2 OTP, 3 DENIED, 4 QTIMEOUT and 5 WATCHDOG. The
+first error after a clear is kept until the next CLEAR or accepted RUN.
+
+=======  ==========  ==========================================================
+Bits     Field       DIAG description
+=======  ==========  ==========================================================
+[0]      VALID       A diagnostic session located a failing interval.
+[1]      NO_FAIL     A diagnostic session ran to its end without a mismatch.
+[2]      INVALID     A diagnostic session ended early (abort or record error).
+[7:3]    SLICE       Slice index of the diagnostic session.
+[13:8]   INTERVAL    First failing interval, 0 to 63.
+[23:14]  PATTERN     Pattern held in the capture buffer, 16 x INTERVAL + 15.
+=======  ==========  ==========================================================
+
+=======  ==========  ==========================================================
+Bits     Field       COMP_STATUS description
+=======  ==========  ==========================================================
+[0]      REQUESTED   An ATE start request is pending in the system domain.
+[1]      ENTERED     The domain is quiesced and in test mode for ATE.
+[2]      RUNNING     The framer has received the start code.
+[3]      REFUSED     The last ATE start request was refused.
+[4]      OVERRUN     A capture was not acknowledged within K tester cycles.
+[5]      ENDED       The last ATE session has ended.
+[6]      K_SMALL     The last request was refused because K was below its minimum.
+[15:8]   K_MIN       Minimum K for the current CFG_CAPTURE, in tester cycles.
+=======  ==========  ==========================================================
+
+Access rules
+^^^^^^^^^^^^
+
+Every transfer that is not listed below completes in its first access cycle
+with pslverr low. A transfer completed with pslverr high changes no register.
+
+* An address outside the map, read or write, gives PSLVERR.
+* A write to a read-only register gives PSLVERR.
+* A write with pstrb other than 0xF gives PSLVERR.
+* A write to CFG_* or ATE_MASK* while STATUS.BUSY is set gives PSLVERR.
+* A read of DIAG_DATA* while STATUS.BUSY is set gives PSLVERR. A DIAG_DATA read
+  otherwise has one wait state.
+* A CMD write holds pready low until the sequencer has answered, at most 16
+  cycles, and completes with PSLVERR if the command was refused.
+* pready is low whenever rst_sys_n is low and until the system domain has left
+  reset. No APB transfer completes during a system reset.
+
+FAULT and IRQ_STATUS bits are set by hardware and cleared by writing 1. When a
+hardware set and a clearing write meet in one cycle, the bit stays set. irq is
+high while any bit of IRQ_STATUS AND IRQ_EN is set. IRQ_STATUS.DONE is set at
+the end of every session, IRQ_STATUS.ERR whenever ERR is written and
+IRQ_STATUS.DIAG when a diagnostic session ends.
+
+Commands
+--------
+
+============  =============================================================
+Command       Outcome
+============  =============================================================
+RUN           KEYON mode: slices 0 to SLICES-1 in order, one quiesce for all.
+              SLICE mode: slice CMD.SLICE alone.
+RUN_SLICE     Slice CMD.SLICE alone, whatever MODE and SLICES hold.
+ABORT         Never refused. Effect by phase below.
+CLEAR         Clears DONE, PASS, FAIL, ABORTED, FAIL_MAP, ERR, DIAG, PREDICT
+              and CYCLES.
+============  =============================================================
+
+RUN, RUN_SLICE and CLEAR are refused with PSLVERR, and change nothing, while
+STATUS.BUSY or STATUS.DIAG_PENDING is set, during the reset lockout, and while
+an OTP transfer is open. RUN and RUN_SLICE are also refused when the
+configuration is invalid, and then set ERR to CFG. An accepted RUN or RUN_SLICE
+clears the fields that CLEAR clears, sets BUSY and writes PREDICT before the CMD
+write completes. Commands from APB and from the register network reach one
+command port. If both arrive in one cycle the APB command is taken first, and
+the network command is answered in the next cycle against the new state.
+
+A configuration is invalid when any of these holds:
+
+* MODE is 2 or 3, CHAIN_LEN is 0 or above 150, PATS is below 16, above 1024 or
+  not a multiple of 16, or, in KEYON mode, SLICES is 0 or above 32.
+* A PULSES field is 0 or above 4, or GROUP_MASK is 0xF.
+* RESET_HOLD, CFG_QTIMEOUT or PREADY_TIMEOUT is 0.
+* KEYON with SLICES above 1 and a slice length (P+1)C + PW + 4 below the
+  prefetch budget (RETRIES+1) x 11 x (PREADY_TIMEOUT+2) + 16, with RETRIES and
+  PREADY_TIMEOUT from CFG_OTP.
+* CFG_DIAG.ENABLE set and an interval 16 x (C+W) below (RETRIES+1) x 3 x
+  (PREADY_TIMEOUT+2) + 16.
+
+LBIST session
+-------------
+
+Session phases
+^^^^^^^^^^^^^^
+
+A session passes through fetch, quiesce, enter, the slices, exit and release.
+
+1. Fetch. The first slice's seed record and final signature record are read
+   from the OTP and checked. qreq_n stays high.
+2. Quiesce. qreq_n falls and the Q-Channel handshake of its own section runs.
+3. Enter. The session owns the domain from the accept on.
+4. Slices. Each slice begins with a slice load and runs P+1 shift windows of C
+   cycles with a capture window of W cycles between each pair.
+5. Exit. Scan stops, dom_se falls, the domain is reset, isolation is released,
+   and after RESET_HOLD cycles dom_rst_n and qreq_n rise.
+6. Release. BUSY stays set until the synchronized qaccept_n is high again.
+
+Cycle count and PREDICT
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Edge 0 of a session is the first clk_sys edge at which qaccept_n is sampled low
+by the first stage of its two-stage synchronizer. CYCLES reads 2 after edge 2,
+counts one per edge and freezes at edge E, at which qreq_n rises and
+IRQ_STATUS.DONE is set. E is the session's measured length. It equals the number
+of clk_sys edges from qaccept_n falling at the port to qreq_n rising at the
+port, counting edge 0 and not edge E.
+
+With N slices, P patterns, C = CHAIN_LEN, T the capture train length and
+W = T + 4,
+
+    PREDICT = K_enter + N x ((P+1) x C + P x W + K_slice) + K_exit
+
+with K_enter = 5, K_slice = 4 and K_exit = 10 + RESET_HOLD. T is the largest
+PULSES value over the unmasked groups when they pulse together, and the sum of
+PULSES over the unmasked groups when they are staggered. At reset values one
+slice of 256 patterns at C = 150 and W = 6 gives PREDICT = 40,121 and a KEYON
+session of 32 such slices gives 1,282,911. The limits are 40,200 and 1,290,000.
+
+Every LBIST session ends with CYCLES equal to PREDICT. An undisturbed session
+ends at the value written when RUN was accepted. An abort or an error stop
+rewrites PREDICT, no later than the exit starts, to the edge at which qreq_n will
+rise. A session that never reaches edge 0 (refused by the OTP, denied, or
+aborted before the request) ends with PREDICT and CYCLES both 0.
+
+Timeline
+^^^^^^^^
+
+The timeline is given in edges from edge 0.
+
+* Edge 2: dom_test_mode, dom_iso_en, dom_hold_en and dom_mem_bypass are set.
+  The group clock enables turn off, so the last functional dom_clk pulse is at
+  edge 2.
+* Edge 3: dom_se is set. Edges 4 and 5 carry no dom_clk pulse.
+* Edge s_0 = 5: slice load of the first slice.
+
+For a slice whose load is at edge s:
+
+* Shift window w (w = 0 to P) has a dom_clk pulse on every group at edges
+  s + w(C+W) + 1 to s + w(C+W) + C. Window 0 only loads, window P only unloads.
+* After window w (w = 0 to P-1), with a its last shift edge: dom_se is cleared
+  at edge a, edges a+1 and a+2 carry no pulse, capture train cycle t (t = 0 to
+  T-1) is at edge a+3+t, dom_se is set at edge a+2+T, and edges a+3+T and a+4+T
+  carry no pulse. The next shift is at a+W+1.
+* In train cycle t, when the groups pulse together, unmasked group g pulses if
+  t >= T - n_g, so the trains end together. When they are staggered, the
+  unmasked groups pulse in the order 0, 1, 2, 3, each for n_g consecutive
+  cycles. Masked groups get no capture pulse.
+* e_last = s + (P+1)C + PW is the slice's last shift edge. The next slice's load
+  is at s + (P+1)C + PW + K_slice. dom_se stays set across the boundary and no
+  dom_clk pulses between e_last and that load.
+
+The exit starts at edge x0, which is the boundary after the last slice for an
+undisturbed session:
+
+* Edge x0: the scan enables turn off and dom_se is cleared. The dom_clk pulse at
+  edge x0, if one was due, still happens.
+* Edges x0+1 and x0+2 carry no pulse. dom_rst_n is cleared at edge x0+2.
+* Every dom_clk pulses at every edge from x0+3 on.
+* Edge x0+10: dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are
+  cleared.
+* Edge E = x0 + 10 + RESET_HOLD: dom_rst_n and qreq_n are set and
+  IRQ_STATUS.DONE is set.
+
+Scan data
+^^^^^^^^^
+
+The PRPG is a 64-bit Fibonacci LFSR with the state S[63:0]:
+
+    step(S) = {S[62:0], S[63] ^ S[62] ^ S[60] ^ S[59]}
+
+Its characteristic polynomial is x^64 + x^4 + x^3 + x + 1, which is primitive.
+The phase shifter output of chain i is PS_i(S) = S[a_i] ^ S[b_i] ^ S[c_i], with
+the three stages of row i of the PRPG phase shifter table. The smallest distance
+between the phases of two chains is above the 4,920,000 PRPG steps of the
+longest session that RUN accepts.
+
+The slice load primes the scan-in stage from the new seed, so the first bit
+that enters each chain in a slice belongs to that slice. Counting the shifts of
+a slice from j = 0 across all its windows, shift j puts PS_i(S_j) into chain i,
+with S_0 = seed and S_(j+1) = step(S_j). dom_si[i] holds that value before the
+shift edge. The PRPG does not step during capture windows or between slices.
+
+dom_so is sampled at each shift edge of windows 1 to P, so the value seen at
+shift j of a window is the chain's last cell before that shift. Window w unloads
+the response of pattern w-1. The MISR is cleared at the slice load. It takes one
+step per unloaded shift:
+
+    M' = {M[62:0], 0} ^ (M[63] ? 0x1B : 0) ^ D
+
+D[k] is the XOR of so[i] AND NOT mask[i] over the chains i whose row of the
+space compactor table contains k. Every chain feeds three distinct MISR inputs,
+and no input takes more than eight chains, so an error on any odd number of
+chains in one shift reaches the MISR. mask is the slice's chain mask from its
+seed record (1 = chain excluded).
+
+The MISR value after the last shift of pattern 16k+15 is interval snapshot k.
+The snapshot after pattern P-1 is the slice's signature, compared with the
+golden signature of the final signature record. The live MISR reads in MISR_LO
+and MISR_HI.
+
+Slice results
+^^^^^^^^^^^^^
+
+A slice whose last shift edge e_last comes before the session's x0 is compared.
+A mismatch sets the FAIL_MAP bit of the slice index, STATUS.FAIL and FAULT.DET
+(fault_det) no later than edge e_last + 8. A failing slice does not change the
+session's timing. With STOP_ON_FAIL set the session exits at the boundary after
+the failing slice. STATUS.PASS is set at the end when every slice ran and
+matched with no abort and no error.
+
+Abort
+^^^^^
+
+Let a be the edge at which the ABORT write completes on APB, or the equivalent
+edge of another abort source below.
+
+=========================  =======================================================
+Phase at edge a            Outcome
+=========================  =======================================================
+IDLE                       Nothing.
+FETCH, DENY_WAIT           The session ends at once with ABORTED, PREDICT and CYCLES 0,
+                           and IRQ_STATUS.DONE. An open OTP transfer completes in
+                           the background with STATUS.OTP_OPEN.
+QUIESCE (no answer yet)    The request is cancelled and PREDICT is rewritten to 2.
+                           On accept, qreq_n is set at edge 2 and the session ends
+                           with CYCLES = 2 and no change on the domain outputs.
+                           On denial the session ends when QDENY falls, with
+                           PREDICT and CYCLES 0.
+ENTER, SHIFT, CAPTURE,     x0 = a + 2, or the undisturbed x0 if that is earlier.
+SLICE_END                  PREDICT is rewritten to x0 + 10 + RESET_HOLD.
+EXIT, RELEASE              Nothing.
+=========================  =======================================================
+
+STATUS.ABORTED is set when the abort shortened the session. From the completing
+APB write to the release of isolation the abort takes at most 12 cycles in every
+phase (limit 24), including between the launch and capture pulses, because nothing
+programmable is on that path. A pulse already enabled completes, so no dom_clk
+pulse is ever shorter than a clk_sys period, and dom_se is low for two edges
+before dom_rst_n is asserted.
+
+QACTIVE with WAKE_ABORT set acts as an ABORT at edge a = max(k+1, 2), where k is
+the first edge at which the first QACTIVE synchronizer stage samples 1 during
+the session. It is a level, so a QACTIVE that rises together with the accept
+aborts at the first owned edge. With WAKE_ABORT clear, STATUS.WAKE_SEEN is set
+instead. The session watchdog acts as an ABORT at a = PREDICT + 1 when qreq_n has
+not risen at edge PREDICT, and sets ERR = WATCHDOG and FAULT.INF.
+
+Q-Channel
+---------
+
+qaccept_n, qdeny and qactive pass through two-stage synchronizers. qreq_n is a
+register. The controller follows the Q-Channel protocol: qreq_n does not rise
+between its fall and the device's answer.
+
+* Request. After the fetch, qreq_n is cleared. A session starts at the accept.
+* Denial. When the synchronized qdeny is 1, qreq_n is set. When the
+  synchronized qdeny returns to 0, RETRY_WAIT cycles pass and qreq_n is cleared
+  again. After RETRIES retries (RETRIES + 1 requests in all) the last denial sets
+  ERR = DENIED, and FAULT.INF in KEYON mode, and the session ends when qdeny
+  falls.
+* Entry timeout. When neither answer comes within CFG_QTIMEOUT cycles of qreq_n
+  falling, ERR = QTIMEOUT and FAULT.INF are set and PREDICT is rewritten to 2.
+  qreq_n stays low. An accept then ends the session with qreq_n set at edge 2,
+  and a denial ends it with no retry.
+* Exit. After edge E the session stays BUSY (PHASE = RELEASE) until the
+  synchronized qaccept_n is 1. If that takes more than CFG_QTIMEOUT cycles,
+  ERR = QTIMEOUT and FAULT.INF are set and the session stays BUSY until it comes.
+
+The Q-Channel cannot withdraw an unanswered request, so the device's Q-Channel
+interface must be reset together with rst_sys_n.
+
+OTP records
+-----------
+
+The record set of slice index i starts at byte address BASE + 1024 x i, where
+BASE is CFG_OTP_BASE. Word n of the set is at BASE + 1024 x i + 4n.
+
+==========  ===========================================================
+Words       Content
+==========  ===========================================================
+0 to 7      Seed record: seed[31:0], seed[63:32], mask[31:0], mask[63:32],
+            mask[95:64], mask[127:96], mask[159:128], CRC.
+8 to 10     Final signature record: sig[31:0], sig[63:32], CRC.
+16+3k to    Interval record k (k = 0 to 63): sig[31:0], sig[63:32], CRC.
+18+3k
+==========  ===========================================================
+
+The CRC of a record is CRC-32 with the polynomial 0x04C11DB7 in reflected form,
+initial value and final XOR 0xFFFFFFFF (the CRC of zlib), over the record's
+data words in the order above, each word taken as four bytes with the least
+significant byte first. A seed of zero is an invalid record.
+
+The block issues one read at a time with otp_pprot, otp_pstrb, otp_pwrite and
+otp_pwdata at 0, and keeps address and controls stable while otp_pready is low.
+A PSLVERR, a CRC mismatch or a zero seed repeats the whole record, up to
+RETRIES times. A record that still fails sets ERR = OTP with the slice index.
+A transfer whose otp_pready stays low for PREADY_TIMEOUT access cycles is a
+final error: ERR = OTP is set at once, the transfer stays open until
+otp_pready rises or the system domain is reset, and STATUS.OTP_OPEN is set
+meanwhile.
+
+The first slice's records are fetched before qreq_n falls, and an error there
+ends the session without a quiesce. Each later slice's records are fetched
+during the slice before it. A record set that is not complete and correct at its
+slice load ends the session at that boundary (x0 is that edge) with ERR = OTP,
+and with FAULT.INF in KEYON mode. A record that is retried successfully changes
+nothing in the session's timing.
+
+Diagnosis
+---------
+
+When CFG_DIAG.ENABLE is set, the first failing slice of a session is recorded
+and STATUS.DIAG_PENDING is set. After the failing session has been released,
+the block runs that slice again as a diagnostic session of its own, with its own
+fetch, quiesce, PREDICT (N = 1), exit and IRQ_STATUS.DONE. STATUS.DIAG_SESSION is
+set during it. Only ABORT is accepted until it ends.
+
+The diagnostic session fetches the interval records one interval ahead of the
+compare, the first two before qreq_n falls, and compares interval snapshot k
+with interval record k. The unload of the last pattern of each interval (C rows
+of 160 bits, the masked dom_so of each unloading shift) is written into the
+capture buffer, and the buffer is frozen at the first mismatching interval. At
+the end DIAG gives the slice, the first failing interval and the captured
+pattern, or NO_FAIL, and IRQ_STATUS.DIAG is set. A record that is late or bad
+ends the session at the end of that interval's unload window with ERR = OTP and
+DIAG.INVALID. The buffer reads through DIAG_ROW and DIAG_DATA0 to DIAG_DATA4 while
+no session runs. Row r holds unloading shift r.
+
+ATE compression
+---------------
+
+An ATE session is started through the TAP. The COMP_MODE instruction selects the
+COMP_CFG data register. An Update-DR with START set is a one-shot request that
+the system domain accepts or refuses. It is refused while a session runs, when
+the fields are invalid, and when K is below K_MIN. An accepted request runs the
+fetch-free quiesce and enter of an LBIST session. The ATE session has no
+PREDICT. It is timed by the tester.
+
+=======  ==========  =========================================================
+Bits     Field       COMP_CFG (36 bits, shifted in from bit 0)
+=======  ==========  =========================================================
+[0]      START       One-shot start request.
+[8:1]    CHAIN_LEN   Shift cycles C per pattern, 1 to 150.
+[12:9]   WARMUP      Warm-up cycles before each shift, 0 to 15.
+[18:13]  K           Capture window in tester cycles, K_MIN to 63.
+[34:19]  PATTERNS    Patterns in the session, 1 to 65535.
+[35]     STOP        End the running ATE session through the abort path.
+=======  ==========  =========================================================
+
+Capture-DR of COMP_CFG loads COMP_STATUS into bits [15:0] and zeros above.
+
+Framing
+^^^^^^^
+
+All ATE timing is in clk_tst cycles. After ENTERED the framer idles until the
+tester drives ate_si = 0xA5 for one cycle, so pattern 0 starts on a known
+tester cycle whatever the quiesce latency. Each pattern period then has four
+mask-load cycles, WARMUP warm-up cycles, C shift cycles and K capture cycles.
+
+* Mask load. Cycle m carries bits [8m+7:8m] of the pattern's mask word: bits
+  [7:0], [15:8] and [23:16] are chain indices (255 = unused) and bits [25:24]
+  the mode (0 no mask, 1 mask the listed chains, 2 observe only the first
+  listed chain).
+* Warm-up and shift. The decompressor is a 64-bit LFSR with the PRPG's step
+  function, cleared at the first mask-load cycle of each pattern. In every
+  warm-up and shift cycle t it takes S(t+1) = step(S(t)) ^ inj(ate_si(t)),
+  where inj places ate_si[k] at stage 8k. At shift j the value that enters chain
+  i is DEC_i(S(WARMUP + j + 1)) with the three stages of the decompressor phase
+  shifter table. A pattern offers 8 x (WARMUP + C) free variables.
+* Unload. During the shift cycles of pattern p, the responses of pattern p-1
+  leave the chains. ate_so[k] is the XOR of the chains i with i mod 8 = k that
+  are neither in ATE_MASK nor masked by pattern p's mask word, registered once,
+  so the value of shift j appears at ate_so in cycle j+1.
+* Capture. The framer requests a capture from the system domain. The clock
+  controller switches dom_clk to clk_sys, issues the CFG_CAPTURE trains with the
+  same dom_se settling as in LBIST, switches back and acknowledges. K_MIN = 12 +
+  ceil((T + 4) / 2). If the acknowledgment has not come when the K cycles end,
+  the framer holds, COMP_STATUS.OVERRUN is set and the session ends through the
+  abort path.
+
+After PATTERNS patterns the last unload runs as a final pattern period with an
+all-zero mask-load and no capture, and the session ends through the exit
+sequence. Every end of an ATE session sends an 'ended' event from the system
+domain that clears START and resets the framer, so a request is never taken
+twice. If clk_tst stops, the tester-domain logic holds its state and resumes on
+the next edge. The tester must park clk_tst low when it stops it.
+
+TAP and register network
+------------------------
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register that captures
+0b0001.
+
+===============  ======  ========  =================================================
+Instruction      Code    DR bits   Data register
+===============  ======  ========  =================================================
+IDCODE           0x1     32        0x1574_E0A3. Selected in Test-Logic-Reset.
+COMP_MODE        0x8     36        COMP_CFG.
+IJTAG_ACCESS     0x9     variable  The segment-insertion-bit network.
+BYPASS           0xF     1         Bypass. Every unused code also selects it.
+===============  ======  ========  =================================================
+
+IJTAG_ACCESS selects a chain of four segment insertion bits (SIB), SIB0 nearest
+tdo. A SIB is one bit. When its update stage is 1 the segment behind it is
+spliced into the chain before the SIB bit. Each segment is a 46-bit register
+access word: bit 0 WRITE, bits [12:1] ADDR, bits [44:13] DATA and bit 45 ERR. At
+Update-DR an open segment sends its word to the system domain through a
+handshake: a write is applied with the rules of an APB write, and a read fetches
+the register at ADDR. At Capture-DR the segment loads the data of its last read
+and ERR, which reports a refused access. The segments restrict ADDR as follows,
+and an address outside the range sets ERR.
+
+=====  ===================  ====================================================
+SIB    Segment              Addresses
+=====  ===================  ====================================================
+0      Session control      CFG_SESSION to CMD (0x004 to 0x020)
+1      Status               STATUS to COMP_STATUS (0x024 to 0x054)
+2      Diagnosis            DIAG, DIAG_ROW, DIAG_DATA0-4
+3      Capture and X        CFG_CAPTURE and ATE_MASK0-4
+=====  ===================  ====================================================
+
+APB and the network write one register file. When both write one register in
+the same cycle, the APB write is applied first and the network write in the
+next cycle, so the network's value remains.
+
+Resets
+------
+
+System domain
+^^^^^^^^^^^^^
+
+A reset of the system domain alone ends any session at once. While rst_sys_n is
+low, and until the two-stage synchronizer has released the system domain:
+
+* dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
+* dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data
+  never reaches the neighbouring domains as functional output before the domain
+  has been reset.
+* qreq_n is 1, pready is 0, otp_psel is 0, fault_det, fault_inf and irq are 0.
+
+Let r be the first edge at which rst_sys_n is sampled 1. dom_iso_en,
+dom_hold_en, dom_mem_bypass and dom_test_mode are cleared at edge r + 10, and
+dom_rst_n is set at edge r + 10 + RESET_HOLD at its reset value 16. APB
+transfers complete again from edge r + 2. Commands are refused (PHASE = LOCKOUT)
+until dom_rst_n has been set, the synchronized qaccept_n is 1 and the
+synchronized qdeny is 0. All registers take their reset values.
+
+Tester domain
+^^^^^^^^^^^^^
+
+A reset of the tester domain alone clears the framer, the decompressor and the
+compactor and drives ate_so to 0. The system domain sees the reset through a
+synchronizer and ends a running ATE session through the abort path. An LBIST
+session is not affected.
+
+JTAG domain
+^^^^^^^^^^^
+
+trst_n low, or the TAP reaching Test-Logic-Reset, selects IDCODE, clears
+COMP_CFG and closes every SIB. tdo_en is 0. A running ATE session ends through
+the abort path. An LBIST session is not affected. A transfer to the system
+domain that is torn by the reset is not delivered.

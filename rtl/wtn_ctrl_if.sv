@@ -1,0 +1,74 @@
+interface wtn_ctrl_if;
+  import wtn_pkg::*;
+
+  // configuration, written only while idle
+  cfg_t cfg;
+
+  // command handshake: cmd_valid held until cmd_done
+  logic cmd_valid;
+  cmd_t cmd;
+  logic cmd_done;
+  logic cmd_refused;
+
+  // session state
+  status_t status;
+  err_t err;
+  logic [COUNT_W-1:0] predict;
+  logic [COUNT_W-1:0] cycles;
+  logic [MAX_SLICES-1:0] fail_map;
+  diag_t diag;
+
+  // one-cycle events into FAULT and IRQ_STATUS
+  logic ev_done;
+  logic ev_err;
+  logic ev_diag;
+  logic ev_fault_det;
+  logic ev_fault_inf;
+
+  // misr read-back
+  logic [LFSR_WIDTH-1:0] misr_value;
+
+  modport acc(
+      output cfg,
+      output cmd_valid,
+      output cmd,
+      input cmd_done,
+      input cmd_refused,
+      input status,
+      input err,
+      input predict,
+      input cycles,
+      input fail_map,
+      input diag,
+      input ev_done,
+      input ev_err,
+      input ev_diag,
+      input ev_fault_det,
+      input ev_fault_inf,
+      input misr_value
+  );
+
+  modport seq(
+      input cfg,
+      input cmd_valid,
+      input cmd,
+      output cmd_done,
+      output cmd_refused,
+      output status,
+      output err,
+      output predict,
+      output cycles,
+      output fail_map,
+      output diag,
+      output ev_done,
+      output ev_err,
+      output ev_diag,
+      output ev_fault_det,
+      output ev_fault_inf
+  );
+
+  modport cfg_rd(input cfg);
+
+  modport misr(output misr_value);
+
+endinterface

@@ -1,0 +1,248 @@
+package wtn_pkg;
+
+  // geometry
+  localparam int unsigned NUM_CHAINS = 160;
+  localparam int unsigned MAX_CHAIN_LEN = 150;
+  localparam int unsigned NUM_GROUPS = 4;
+  localparam int unsigned LFSR_WIDTH = 64;
+  localparam int unsigned ATE_CHANNELS = 8;
+  localparam int unsigned MAX_SLICES = 32;
+  localparam int unsigned MIN_PATS = 16;
+  localparam int unsigned MAX_PATS = 1024;
+  localparam int unsigned INTERVAL_PATS = 16;
+  localparam int unsigned MAX_INTERVALS = MAX_PATS / INTERVAL_PATS;
+  localparam int unsigned MAX_PULSES = 4;
+
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned SLICE_W = $clog2(MAX_SLICES);
+  localparam int unsigned SLICES_W = SLICE_W + 1;
+  localparam int unsigned PATS_W = $clog2(MAX_PATS) + 1;
+  localparam int unsigned INTERVAL_W = $clog2(MAX_INTERVALS);
+  localparam int unsigned PULSE_W = 3;
+  localparam int unsigned COUNT_W = 32;
+
+  // polynomials: x^64 + x^4 + x^3 + x + 1 for both
+  // prpg is a fibonacci lfsr shifting toward bit 63, new bit 0 = s63^s62^s60^s59
+  localparam logic [LFSR_WIDTH-1:0] PRPG_TAPS = 64'hD800_0000_0000_0000;
+  // misr is a galois register shifting toward bit 63
+  localparam logic [LFSR_WIDTH-1:0] MISR_POLY = 64'h0000_0000_0000_001B;
+
+  // session timing, in clk_sys cycles
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned K_ENTER = 5;
+  localparam int unsigned K_SLICE = 4;
+  localparam int unsigned K_EXIT_FIXED = 10;
+  localparam int unsigned SE_SETTLE = 2;
+  localparam int unsigned RESET_SETTLE = 8;
+  // checked by the bound checkers
+  // verilator lint_off UNUSEDPARAM
+  localparam int unsigned CMD_MAX_WAIT = 16;
+  // verilator lint_on UNUSEDPARAM
+
+  // otp record layout, in 32-bit words from the slice's record set
+  localparam int unsigned OTP_SET_WORDS = 256;
+  localparam int unsigned OTP_SEED_WORD = 0;
+  localparam int unsigned OTP_SEED_WORDS = 8;
+  localparam int unsigned OTP_FINAL_WORD = 8;
+  localparam int unsigned OTP_SIG_WORDS = 3;
+  localparam int unsigned OTP_INTERVAL_WORD = 16;
+  localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
+
+  // apb register map
+  localparam int unsigned APB_ADDR_W = 12;
+  typedef logic [APB_ADDR_W-1:0] apb_addr_t;
+  localparam apb_addr_t ADDR_ID = 12'h000;
+  localparam apb_addr_t ADDR_CFG_SESSION = 12'h004;
+  localparam apb_addr_t ADDR_CFG_CAPTURE = 12'h008;
+  localparam apb_addr_t ADDR_CFG_QCH = 12'h00C;
+  localparam apb_addr_t ADDR_CFG_QTIMEOUT = 12'h010;
+  localparam apb_addr_t ADDR_CFG_OTP_BASE = 12'h014;
+  localparam apb_addr_t ADDR_CFG_OTP = 12'h018;
+  localparam apb_addr_t ADDR_CFG_DIAG = 12'h01C;
+  localparam apb_addr_t ADDR_CMD = 12'h020;
+  localparam apb_addr_t ADDR_STATUS = 12'h024;
+  localparam apb_addr_t ADDR_PREDICT = 12'h028;
+  localparam apb_addr_t ADDR_CYCLES = 12'h02C;
+  localparam apb_addr_t ADDR_FAIL_MAP = 12'h030;
+  localparam apb_addr_t ADDR_ERR = 12'h034;
+  localparam apb_addr_t ADDR_FAULT = 12'h038;
+  localparam apb_addr_t ADDR_IRQ_EN = 12'h03C;
+  localparam apb_addr_t ADDR_IRQ_STATUS = 12'h040;
+  localparam apb_addr_t ADDR_DIAG = 12'h044;
+  localparam apb_addr_t ADDR_DIAG_ROW = 12'h048;
+  localparam apb_addr_t ADDR_MISR_LO = 12'h04C;
+  localparam apb_addr_t ADDR_MISR_HI = 12'h050;
+  localparam apb_addr_t ADDR_COMP_STATUS = 12'h054;
+  localparam apb_addr_t ADDR_DIAG_DATA = 12'h060;
+  localparam apb_addr_t ADDR_ATE_MASK = 12'h080;
+  localparam int unsigned MASK_WORDS = NUM_CHAINS / 32;
+
+  localparam logic [31:0] ID_VALUE = 32'h5754_4E01;
+  // read by the tap, which is not built yet
+  // verilator lint_off UNUSEDPARAM
+  localparam logic [31:0] IDCODE_VALUE = 32'h1574_E0A3;
+  // verilator lint_on UNUSEDPARAM
+
+  // register fields
+  typedef enum logic [1:0] {
+    MODE_SLICE = 2'd0,
+    MODE_KEYON = 2'd1
+  } mode_e;
+
+  typedef struct packed {
+    logic [LEN_W-1:0] chain_len;
+    logic [2:0] reserved_27_25;
+    logic [PATS_W-1:0] pats;
+    logic [SLICES_W-1:0] slices;
+    logic reserved_3;
+    logic stop_on_fail;
+    logic [1:0] mode;
+  } cfg_session_t;
+
+  typedef struct packed {
+    logic stagger;
+    logic [NUM_GROUPS-1:0] group_mask;
+    logic [NUM_GROUPS-1:0][PULSE_W:0] pulses;
+  } cfg_capture_t;
+
+  typedef struct packed {
+    logic wake_abort;
+    logic [6:0] reserved_30_24;
+    logic [7:0] reset_hold;
+    logic [7:0] retry_wait;
+    logic [3:0] reserved_7_4;
+    logic [3:0] retries;
+  } cfg_qch_t;
+
+  typedef struct packed {
+    logic [7:0] pready_timeout;
+    logic [3:0] reserved_7_4;
+    logic [3:0] retries;
+  } cfg_otp_t;
+
+  typedef struct packed {
+    cfg_session_t session;
+    cfg_capture_t capture;
+    cfg_qch_t qch;
+    logic [23:0] qtimeout;
+    logic [29:0] otp_base;
+    cfg_otp_t otp;
+    logic diag_enable;
+    logic [NUM_CHAINS-1:0] ate_mask;
+  } cfg_t;
+
+  localparam cfg_session_t CFG_SESSION_RESET = '{
+      chain_len: 8'd150,
+      reserved_27_25: '0,
+      pats: 11'd256,
+      slices: 6'd1,
+      reserved_3: 1'b0,
+      stop_on_fail: 1'b0,
+      mode: MODE_SLICE
+  };
+  localparam cfg_capture_t CFG_CAPTURE_RESET = '{
+      stagger: 1'b0,
+      group_mask: '0,
+      pulses: {4'd2, 4'd2, 4'd2, 4'd2}
+  };
+  localparam cfg_qch_t CFG_QCH_RESET = '{
+      wake_abort: 1'b0,
+      reserved_30_24: '0,
+      reset_hold: 8'd16,
+      retry_wait: 8'd16,
+      reserved_7_4: '0,
+      retries: 4'd3
+  };
+  localparam logic [23:0] CFG_QTIMEOUT_RESET = 24'h01_0000;
+  localparam cfg_otp_t CFG_OTP_RESET = '{pready_timeout: 8'd16, reserved_7_4: '0, retries: 4'd2};
+
+  // commands
+  typedef enum logic [3:0] {
+    CMD_NOP = 4'd0,
+    CMD_RUN = 4'd1,
+    CMD_RUN_SLICE = 4'd2,
+    CMD_ABORT = 4'd3,
+    CMD_CLEAR = 4'd4
+  } cmd_op_e;
+
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    cmd_op_e op;
+  } cmd_t;
+
+  // errors
+  typedef enum logic [3:0] {
+    ERR_NONE = 4'd0,
+    ERR_CFG = 4'd1,
+    ERR_OTP = 4'd2,
+    ERR_DENIED = 4'd3,
+    ERR_QTIMEOUT = 4'd4,
+    ERR_WATCHDOG = 4'd5
+  } err_code_e;
+
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    err_code_e code;
+  } err_t;
+
+  // session phase as seen in STATUS.PHASE
+  typedef enum logic [3:0] {
+    PHASE_IDLE = 4'd0,
+    PHASE_FETCH = 4'd1,
+    PHASE_QUIESCE = 4'd2,
+    PHASE_DENY_WAIT = 4'd3,
+    PHASE_ENTER = 4'd4,
+    PHASE_SHIFT = 4'd5,
+    PHASE_CAPTURE = 4'd6,
+    PHASE_SLICE_END = 4'd7,
+    PHASE_EXIT = 4'd8,
+    PHASE_RELEASE = 4'd9,
+    PHASE_ATE = 4'd10,
+    PHASE_LOCKOUT = 4'd11
+  } phase_e;
+
+  typedef struct packed {
+    logic ate;
+    logic diag_session;
+    logic wake_seen;
+    logic [SLICE_W-1:0] slice;
+    phase_e phase;
+    logic otp_open;
+    logic ready;
+    logic diag_pending;
+    logic aborted;
+    logic fail;
+    logic pass;
+    logic done;
+    logic busy;
+  } status_t;
+
+  typedef struct packed {
+    logic [9:0] pattern;
+    logic [INTERVAL_W-1:0] interval;
+    logic [SLICE_W-1:0] slice;
+    logic invalid;
+    logic no_fail;
+    logic valid;
+  } diag_t;
+
+  // capture train length T and window W = T + 2 x SE_SETTLE
+  function automatic logic [4:0] train_length(cfg_capture_t capture);
+    logic [4:0] sum;
+    logic [4:0] peak;
+    sum  = '0;
+    peak = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!capture.group_mask[g]) begin
+        sum = sum + 5'(capture.pulses[g]);
+        if (5'(capture.pulses[g]) > peak) peak = 5'(capture.pulses[g]);
+      end
+    end
+    return capture.stagger ? sum : peak;
+  endfunction
+
+  function automatic logic [5:0] capture_window(cfg_capture_t capture);
+    return 6'(train_length(capture)) + 6'(2 * SE_SETTLE);
+  endfunction
+
+endpackage
