@@ -1,0 +1,85 @@
+module wtn_sync_chk #(
+    parameter int unsigned WIDTH = 32,
+    parameter bit SRC_ASYNC_RESET = 1'b0
+) (
+    input logic             src_clk,
+    input logic             src_rst,
+    input logic             dst_clk,
+    input logic             dst_rst,
+    input logic             src_ready,
+    input logic             request,
+    input logic             acknowledge_seen,
+    input logic [WIDTH-1:0] word,
+    input logic             take,
+    input logic             src_in_reset_dst,
+    input logic             dst_valid,
+    input logic [WIDTH-1:0] dst_data
+);
+
+  logic src_reset_seen;
+  logic [WIDTH-1:0] dst_data_last;
+  logic dst_rst_last;
+
+  // an asynchronous source reset can come and go between two edges, so it is held to the next one
+  if (SRC_ASYNC_RESET) begin : g_async
+    always_ff @(posedge src_clk or posedge src_rst) begin
+      if (src_rst) begin
+        src_reset_seen <= 1'b1;
+      end else begin
+        src_reset_seen <= 1'b0;
+      end
+    end
+  end else begin : g_sync
+    assign src_reset_seen = src_rst;
+  end
+
+  // source side
+  a_ready_idle :
+  assert property (@(posedge src_clk) disable iff (src_reset_seen) src_ready |-> !request);
+
+  a_request_held :
+  assert property (@(posedge src_clk) disable iff (src_reset_seen)
+      request && !acknowledge_seen |=> request);
+
+  a_word_stable :
+  assert property (@(posedge src_clk) disable iff (src_reset_seen) request |=> $stable(word));
+
+  // destination side
+  a_valid_single :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) dst_valid |=> !dst_valid);
+
+  a_no_take_in_source_reset :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) take |-> !src_in_reset_dst);
+
+  always_ff @(posedge dst_clk) begin
+    dst_data_last <= dst_data;
+    dst_rst_last  <= dst_rst;
+  end
+
+  a_data_with_valid :
+  assert property (@(posedge dst_clk) disable iff (dst_rst)
+      dst_data != dst_data_last |-> dst_valid || dst_rst_last);
+
+  // the word was settled for a whole destination cycle when it was taken
+  a_word_settled :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) take |-> $stable(word));
+
+endmodule
+
+bind wtn_sync_handshake wtn_sync_chk #(
+    .WIDTH(WIDTH),
+    .SRC_ASYNC_RESET(SRC_ASYNC_RESET)
+) u_sync_chk (
+    .src_clk         (src_clk),
+    .src_rst         (src_rst),
+    .dst_clk         (dst_clk),
+    .dst_rst         (dst_rst),
+    .src_ready       (src_ready),
+    .request         (request),
+    .acknowledge_seen(acknowledge_seen),
+    .word            (word),
+    .take            (take),
+    .src_in_reset_dst(src_in_reset_dst),
+    .dst_valid       (dst_valid),
+    .dst_data        (dst_data)
+);
