@@ -1,0 +1,128 @@
+module wtn_occ_chk
+  import wtn_pkg::*;
+(
+    input logic                          clk_sys,
+    input logic                          clk_tst,
+    input logic                          rst,
+    input logic                          func,
+    input logic                          shift,
+    input logic                          capture,
+    input logic                          stop,
+    input logic                          ate_sel_tst,
+    input logic                          train_busy,
+    input logic                          train_start,
+    input cfg_capture_t                  capture_cfg,
+    input logic                          force_sys,
+    input logic                          tst_stopped,
+    input logic                          sys_owned,
+    input logic         [NUM_GROUPS-1:0] group_enable,
+    input logic                          group_hold,
+    input logic                          mux_enable_a,
+    input logic                          mux_active_a,
+    input logic                          mux_active_b
+);
+
+  logic [NUM_GROUPS-1:0] pulse;
+  logic counting;
+  logic [4:0] remaining;
+  logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_count;
+  logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_expected;
+
+  // a group pulses at this clk_sys edge
+  assign pulse = mux_enable_a ? (group_enable & {NUM_GROUPS{!group_hold}}) : '0;
+
+  // requests
+  a_capture_idle :
+  assert property (@(posedge clk_sys) disable iff (rst) capture |-> !train_busy);
+
+  a_shift_or_capture :
+  assert property (@(posedge clk_sys) disable iff (rst) !(shift && capture));
+
+  // clock source
+  a_force_only_at_end :
+  assert property (@(posedge clk_sys) disable iff (rst) force_sys |-> !ate_sel_tst);
+
+  a_force_only_stopped :
+  assert property (@(posedge clk_sys) disable iff (rst) $rose(force_sys) |-> tst_stopped);
+
+  a_gates_exclusive_sys :
+  assert property (@(posedge clk_sys) disable iff (rst) !(mux_active_a && mux_active_b));
+
+  a_gates_exclusive_tst :
+  assert property (@(posedge clk_tst) disable iff (rst) !(mux_active_a && mux_active_b));
+
+  // group enables on clk_sys
+  a_func_runs :
+  assert property (@(posedge clk_sys) disable iff (rst) sys_owned && func |=> group_enable == '1);
+
+  a_shift_pulses :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      sys_owned && shift && !stop |=> group_enable == '1);
+
+  a_stop_quiet :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      sys_owned && stop && !func |=> group_enable == '0);
+
+  a_idle_quiet :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      sys_owned && !func && !shift && !capture && !train_busy |=> group_enable == '0);
+
+  // exactly the programmed pulses per group in each train
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      pulse_expected[g] = capture_cfg.group_mask[g] ? '0 : capture_cfg.pulses[g];
+    end
+  end
+
+  always_ff @(posedge clk_sys) begin
+    if (rst || stop) begin
+      counting <= 1'b0;
+      remaining <= '0;
+      pulse_count <= '0;
+    end else if (train_start) begin
+      counting <= 1'b1;
+      remaining <= train_length(capture_cfg);
+      pulse_count <= '0;
+    end else if (counting) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        pulse_count[g] <= pulse_count[g] + (PULSE_W + 1)'(pulse[g]);
+        if (remaining == 5'd1) begin
+          a_train_count :
+          assert (pulse_count[g] + (PULSE_W + 1)'(pulse[g]) == pulse_expected[g])
+          else
+            $error(
+                "group %0d: %0d capture pulses, expected %0d",
+                g,
+                pulse_count[g] + (PULSE_W + 1)'(pulse[g]),
+                pulse_expected[g]
+            );
+        end
+      end
+      remaining <= remaining - 1'b1;
+      counting  <= remaining != 5'd1;
+    end
+  end
+
+endmodule
+
+bind wtn_occ wtn_occ_chk u_occ_chk (
+    .clk_sys     (clk_sys),
+    .clk_tst     (clk_tst),
+    .rst         (rst),
+    .func        (occ_if.func),
+    .shift       (occ_if.shift),
+    .capture     (occ_if.capture),
+    .stop        (occ_if.stop),
+    .ate_sel_tst (occ_if.ate_sel_tst),
+    .train_busy  (train_busy),
+    .train_start (train_start),
+    .capture_cfg (capture),
+    .force_sys   (force_sys),
+    .tst_stopped (tst_stopped),
+    .sys_owned   (sys_owned),
+    .group_enable(group_enable),
+    .group_hold  (group_hold),
+    .mux_enable_a(u_mux.enable_a),
+    .mux_active_a(u_mux.active_a),
+    .mux_active_b(u_mux.active_b)
+);
