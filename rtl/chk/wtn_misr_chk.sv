@@ -1,0 +1,139 @@
+module wtn_misr_chk
+  import wtn_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic load,
+    input logic [LFSR_WIDTH-1:0] golden,
+    input logic unload,
+    input logic pattern_last,
+    input logic interval_last,
+    input logic slice_last,
+    input logic interval_compare,
+    input logic [LFSR_WIDTH-1:0] interval_sig,
+    input logic [NUM_CHAINS-1:0] chain_mask,
+    input logic [NUM_CHAINS-1:0] so_reg,
+    input logic final_done,
+    input logic final_fail,
+    input logic interval_done,
+    input logic interval_fail,
+    input logic [LFSR_WIDTH-1:0] signature,
+    input logic [LFSR_WIDTH-1:0] misr_value
+);
+
+  logic [LFSR_WIDTH-1:0] golden_loaded;
+  logic boundary;
+  logic interval_strobe;
+
+  // golden as last loaded, kept apart from the design register
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      golden_loaded <= '0;
+    end else if (load) begin
+      golden_loaded <= golden;
+    end
+  end
+
+  assign boundary = unload && (interval_last || slice_last);
+  assign interval_strobe = unload && interval_last && interval_compare;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // strobes from the sequencer
+  a_load_unload_exclusive :
+  assert property (!(load && unload));
+
+  a_no_load_during_step :
+  assert property (unload |=> !load);
+
+  a_marks_need_unload :
+  assert property (pattern_last || interval_last || slice_last |-> unload);
+
+  a_boundary_on_pattern_end :
+  assert property (interval_last || slice_last |-> pattern_last);
+
+  a_mask_stable_for_step :
+  assert property (unload |=> $stable(chain_mask));
+
+  a_interval_sig_stable :
+  assert property (interval_strobe |=> $stable(interval_sig) ##1 $stable(interval_sig));
+
+  // masked chains never reach the compactor
+  a_masked_chains_clear :
+  assert property ($past(unload) |-> (so_reg & chain_mask) == '0);
+
+  // signature register
+  a_load_clears :
+  assert property (load |=> signature == '0);
+
+  a_misr_hold :
+  assert property (!load && !$past(unload) |=> $stable(signature));
+
+  a_snapshot_hold :
+  assert property (!$past(boundary) |=> $stable(misr_value));
+
+  a_snapshot_value :
+  assert property (boundary |-> ##2 misr_value == signature);
+
+  // compare results
+  a_final_timing :
+  assert property (unload && slice_last |-> ##3 final_done);
+
+  a_final_cause :
+  assert property (final_done |-> $past(unload && slice_last, 3));
+
+  a_final_result :
+  assert property (final_done |-> final_fail == ($past(signature) != $past(golden_loaded)));
+
+  a_final_fail_qualified :
+  assert property (final_fail |-> final_done);
+
+  a_interval_timing :
+  assert property (interval_strobe |-> ##3 interval_done);
+
+  a_interval_cause :
+  assert property (interval_done |-> $past(interval_strobe, 3));
+
+  a_interval_result :
+  assert property (interval_done |-> interval_fail == ($past(signature) != $past(interval_sig)));
+
+  a_interval_fail_qualified :
+  assert property (interval_fail |-> interval_done);
+
+  a_known :
+  assert property (!$isunknown({signature, final_done, final_fail, interval_done, interval_fail}));
+
+  c_final_pass :
+  cover property (final_done && !final_fail);
+  c_final_fail :
+  cover property (final_fail);
+  c_interval_fail :
+  cover property (interval_fail);
+  c_back_to_back_unload :
+  cover property (unload ##1 unload);
+
+endmodule
+
+bind wtn_misr wtn_misr_chk u_misr_chk (
+    .clk(clk),
+    .rst(rst),
+    .load(misr_if.load),
+    .golden(misr_if.golden),
+    .unload(misr_if.unload),
+    .pattern_last(misr_if.pattern_last),
+    .interval_last(misr_if.interval_last),
+    .slice_last(misr_if.slice_last),
+    .interval_compare(misr_if.interval_compare),
+    .interval_sig(misr_if.interval_sig),
+    .chain_mask(mask_if.chain_mask),
+    .so_reg(so_reg),
+    .final_done(misr_if.final_done),
+    .final_fail(misr_if.final_fail),
+    .interval_done(misr_if.interval_done),
+    .interval_fail(misr_if.interval_fail),
+    .signature(misr_if.signature),
+    .misr_value(ctrl_if.misr_value)
+);

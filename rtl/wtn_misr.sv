@@ -1,0 +1,121 @@
+module wtn_misr
+  import wtn_pkg::*;
+  import wtn_tables_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic [NUM_CHAINS-1:0] dom_so,
+    wtn_misr_if.misr misr_if,
+    wtn_mask_if.misr mask_if,
+    wtn_ctrl_if.misr ctrl_if
+);
+
+  localparam int unsigned FANOUT = $size(SPACE_COMPACTOR, 2);
+
+  logic [NUM_CHAINS-1:0] so_reg;
+  logic [LFSR_WIDTH-1:0] compacted;
+  logic [LFSR_WIDTH-1:0] misr;
+  logic [LFSR_WIDTH-1:0] feedback;
+  logic [LFSR_WIDTH-1:0] misr_next;
+  logic [LFSR_WIDTH-1:0] golden;
+  logic [LFSR_WIDTH-1:0] snapshot;
+
+  logic step_pending;
+  logic boundary_pending;
+  logic final_pending;
+  logic interval_pending;
+  logic final_check;
+  logic interval_check;
+  logic final_done;
+  logic final_fail;
+  logic interval_done;
+  logic interval_fail;
+
+  // scan-out register
+  // masked chains are cleared on the way in, so no X from them is ever stored
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      so_reg <= '0;
+    end else if (misr_if.unload) begin
+      so_reg <= dom_so & ~mask_if.chain_mask;
+    end
+  end
+
+  // space compactor
+  always_comb begin
+    compacted = '0;
+    for (int i = 0; i < NUM_CHAINS; i++) begin
+      for (int j = 0; j < FANOUT; j++) begin
+        compacted[SPACE_COMPACTOR[i][j]] = compacted[SPACE_COMPACTOR[i][j]] ^ so_reg[i];
+      end
+    end
+  end
+
+  // misr step
+  assign feedback  = misr[LFSR_WIDTH-1] ? MISR_POLY : '0;
+  assign misr_next = {misr[LFSR_WIDTH-2:0], 1'b0} ^ feedback ^ compacted;
+
+  // strobe pipeline
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      step_pending     <= 1'b0;
+      boundary_pending <= 1'b0;
+      final_pending    <= 1'b0;
+      interval_pending <= 1'b0;
+      final_check      <= 1'b0;
+      interval_check   <= 1'b0;
+    end else begin
+      step_pending     <= misr_if.unload;
+      boundary_pending <= misr_if.unload && (misr_if.interval_last || misr_if.slice_last);
+      final_pending    <= misr_if.unload && misr_if.slice_last;
+      interval_pending <= misr_if.unload && misr_if.interval_last && misr_if.interval_compare;
+      final_check      <= final_pending;
+      interval_check   <= interval_pending;
+    end
+  end
+
+  // signature register
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      misr   <= '0;
+      golden <= '0;
+    end else if (misr_if.load) begin
+      misr   <= '0;
+      golden <= misr_if.golden;
+    end else if (step_pending) begin
+      misr <= misr_next;
+    end
+  end
+
+  // interval snapshot
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      snapshot <= '0;
+    end else if (boundary_pending) begin
+      snapshot <= misr_next;
+    end
+  end
+
+  // compares
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      final_done    <= 1'b0;
+      final_fail    <= 1'b0;
+      interval_done <= 1'b0;
+      interval_fail <= 1'b0;
+    end else begin
+      final_done    <= final_check;
+      final_fail    <= final_check && (snapshot != golden);
+      interval_done <= interval_check;
+      interval_fail <= interval_check && (snapshot != misr_if.interval_sig);
+    end
+  end
+
+  assign misr_if.final_done    = final_done;
+  assign misr_if.final_fail    = final_fail;
+  assign misr_if.interval_done = interval_done;
+  assign misr_if.interval_fail = interval_fail;
+  assign misr_if.signature     = misr;
+  assign ctrl_if.misr_value    = misr;
+
+endmodule
