@@ -1,0 +1,68 @@
+module wtn_xctl
+  import wtn_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    wtn_ctrl_if.cfg_rd ctrl,
+    wtn_xctl_if.xctl   xctl,
+    wtn_mask_if.xctl   mask,
+
+    output logic dom_test_mode,
+    output logic dom_iso_en,
+    output logic dom_hold_en,
+    output logic dom_mem_bypass
+);
+
+  typedef struct packed {
+    logic test_mode;
+    logic iso_en;
+    logic hold_en;
+    logic mem_bypass;
+  } test_controls_t;
+
+  localparam test_controls_t CONTROLS_ASSERTED = '{
+      test_mode: 1'b1,
+      iso_en: 1'b1,
+      hold_en: 1'b1,
+      mem_bypass: 1'b1
+  };
+  localparam test_controls_t CONTROLS_RELEASED = '{
+      test_mode: 1'b0,
+      iso_en: 1'b0,
+      hold_en: 1'b0,
+      mem_bypass: 1'b0
+  };
+
+  test_controls_t controls;
+  logic [NUM_CHAINS-1:0] chain_mask;
+
+  // controls come out of reset asserted and are released by the reset sequence
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      controls <= CONTROLS_ASSERTED;
+    end else if (xctl.enter) begin
+      controls <= CONTROLS_ASSERTED;
+    end else if (xctl.release_controls) begin
+      controls <= CONTROLS_RELEASED;
+    end
+  end
+
+  // per-slice chain mask
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      chain_mask <= '0;
+    end else if (xctl.mask_load) begin
+      chain_mask <= xctl.mask;
+    end
+  end
+
+  assign dom_test_mode = controls.test_mode;
+  assign dom_iso_en = controls.iso_en;
+  assign dom_hold_en = controls.hold_en;
+  assign dom_mem_bypass = controls.mem_bypass;
+
+  assign mask.chain_mask = chain_mask;
+  assign mask.ate_mask = ctrl.cfg.ate_mask;
+
+endmodule
