@@ -1,0 +1,212 @@
+module wtn_gold_chk
+  import wtn_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input logic        otp_psel,
+    input logic        otp_penable,
+    input logic        otp_pwrite,
+    input logic [31:0] otp_paddr,
+    input logic [31:0] otp_pwdata,
+    input logic [ 3:0] otp_pstrb,
+    input logic [ 2:0] otp_pprot,
+    input logic        otp_pready,
+
+    input logic fetch,
+    input logic consume,
+    input logic cancel,
+    input logic rec_ready,
+    input logic rec_error,
+    input logic [SLICE_W-1:0] rec_slice,
+    input logic [LFSR_WIDTH-1:0] rec_seed,
+    input logic [NUM_CHAINS-1:0] rec_mask,
+    input logic [LFSR_WIDTH-1:0] rec_golden,
+    input logic int_start,
+    input logic int_consume,
+    input logic int_ready,
+    input logic int_error,
+    input logic [LFSR_WIDTH-1:0] int_sig,
+    input logic busy,
+    input logic otp_open,
+    input logic err_now,
+
+    input logic [1:0] set_valid,
+    input logic set_head,
+    input logic [3:0] otp_retries,
+    input logic [7:0] otp_timeout
+);
+
+  localparam int unsigned SET_WORDS = OTP_SEED_WORDS + OTP_SIG_WORDS;
+
+  logic budget_armed;
+  logic [31:0] budget_count;
+  logic [31:0] budget_limit;
+  logic interval_armed;
+  logic [31:0] interval_count;
+  logic [31:0] interval_limit;
+
+  // apb4 master protocol
+  a_penable_in_transfer :
+  assert property (@(posedge clk) disable iff (rst) otp_penable |-> otp_psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (rst)
+      otp_psel && !otp_penable |=> otp_psel && otp_penable && $stable(
+      otp_paddr
+  ));
+
+  a_wait_holds_transfer :
+  assert property (@(posedge clk) disable iff (rst)
+      otp_psel && otp_penable && !otp_pready |=> otp_psel && otp_penable && $stable(
+      otp_paddr
+  ) && $stable(
+      otp_pwrite
+  ) && $stable(
+      otp_pstrb
+  ) && $stable(
+      otp_pprot
+  ) && $stable(
+      otp_pwdata
+  ));
+
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (rst)
+      otp_psel && otp_penable && otp_pready |=> !otp_penable);
+
+  a_read_only_master :
+  assert property (@(posedge clk) disable iff (rst)
+      !otp_pwrite && otp_pstrb == '0 && otp_pprot == '0 && otp_pwdata == '0);
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |=> !otp_psel && !otp_penable);
+
+  a_word_aligned :
+  assert property (@(posedge clk) disable iff (rst) otp_psel |-> otp_paddr[1:0] == 2'b00);
+
+  a_open_is_transfer :
+  assert property (@(posedge clk) disable iff (rst) otp_open |-> otp_psel && otp_penable);
+
+  a_transfer_is_busy :
+  assert property (@(posedge clk) disable iff (rst) otp_psel |-> busy);
+
+  // record-set queue
+  a_queue_packed :
+  assert property (@(posedge clk) disable iff (rst) set_valid[~set_head] |-> set_valid[set_head]);
+
+  a_fetch_has_room :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch && !cancel |-> !(&set_valid) || (consume && rec_ready));
+
+  a_consume_when_ready :
+  assert property (@(posedge clk) disable iff (rst) consume |-> rec_ready);
+
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      rec_ready && !consume && !cancel |=> rec_ready && $stable(
+      rec_error
+  ) && $stable(
+      rec_slice
+  ) && $stable(
+      rec_seed
+  ) && $stable(
+      rec_mask
+  ) && $stable(
+      rec_golden
+  ));
+
+  // interval buffer
+  a_int_consume_when_ready :
+  assert property (@(posedge clk) disable iff (rst) int_consume |-> int_ready);
+
+  a_int_head_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      int_ready && !int_consume && !cancel && !int_start |=> int_ready && $stable(
+      int_error
+  ) && $stable(
+      int_sig
+  ));
+
+  a_err_single_cycle :
+  assert property (@(posedge clk) disable iff (rst) err_now |=> !err_now);
+
+  // fetch budgets, counted from a request that finds the fetch engine idle
+  assign budget_limit   = (32'(otp_retries) + 1) * SET_WORDS * (32'(otp_timeout) + 2) + 16;
+  assign interval_limit = (32'(otp_retries) + 1) * OTP_SIG_WORDS * (32'(otp_timeout) + 2) + 16;
+
+  always_ff @(posedge clk) begin
+    if (rst || cancel) begin
+      budget_armed <= 1'b0;
+      budget_count <= '0;
+    end else if (fetch && !busy && set_valid == '0) begin
+      budget_armed <= 1'b1;
+      budget_count <= 32'd1;
+    end else if (budget_armed) begin
+      budget_armed <= !rec_ready;
+      budget_count <= budget_count + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || cancel) begin
+      interval_armed <= 1'b0;
+      interval_count <= '0;
+    end else if (int_start && !busy) begin
+      interval_armed <= 1'b1;
+      interval_count <= 32'd1;
+    end else if (interval_armed) begin
+      interval_armed <= !int_ready;
+      interval_count <= interval_count + 1;
+    end
+  end
+
+  a_record_set_budget :
+  assert property (@(posedge clk) disable iff (rst || cancel)
+      budget_armed |-> rec_ready || budget_count < budget_limit);
+
+  a_interval_budget :
+  assert property (@(posedge clk) disable iff (rst || cancel || int_start)
+      interval_armed |-> int_ready || interval_count < interval_limit);
+
+  c_retry_success :
+  cover property (@(posedge clk) disable iff (rst) rec_ready && !rec_error && $rose(rec_ready));
+  c_final_error :
+  cover property (@(posedge clk) disable iff (rst) err_now);
+  c_open_transfer :
+  cover property (@(posedge clk) disable iff (rst) $rose(otp_open));
+
+endmodule
+
+bind wtn_gold wtn_gold_chk u_gold_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .otp_psel   (otp_psel),
+    .otp_penable(otp_penable),
+    .otp_pwrite (otp_pwrite),
+    .otp_paddr  (otp_paddr),
+    .otp_pwdata (otp_pwdata),
+    .otp_pstrb  (otp_pstrb),
+    .otp_pprot  (otp_pprot),
+    .otp_pready (otp_pready),
+    .fetch      (gold.fetch),
+    .consume    (gold.consume),
+    .cancel     (gold.cancel),
+    .rec_ready  (gold.rec_ready),
+    .rec_error  (gold.rec_error),
+    .rec_slice  (gold.rec_slice),
+    .rec_seed   (gold.rec_seed),
+    .rec_mask   (gold.rec_mask),
+    .rec_golden (gold.rec_golden),
+    .int_start  (gold.int_start),
+    .int_consume(gold.int_consume),
+    .int_ready  (gold.int_ready),
+    .int_error  (gold.int_error),
+    .int_sig    (gold.int_sig),
+    .busy       (gold.busy),
+    .otp_open   (gold.otp_open),
+    .err_now    (gold.err_now),
+    .set_valid  (set_valid),
+    .set_head   (set_head),
+    .otp_retries(ctrl.cfg.otp.retries),
+    .otp_timeout(ctrl.cfg.otp.pready_timeout)
+);
