@@ -265,7 +265,8 @@ with pslverr low. A transfer completed with pslverr high changes no register.
 * An address outside the map, read or write, gives PSLVERR.
 * A write to a read-only register gives PSLVERR.
 * A write with pstrb other than 0xF gives PSLVERR.
-* A write to CFG_* or ATE_MASK* while STATUS.BUSY is set gives PSLVERR.
+* A write to CFG_* or ATE_MASK* while STATUS.BUSY or STATUS.DIAG_PENDING is set
+  gives PSLVERR.
 * A read of DIAG_DATA* while STATUS.BUSY is set gives PSLVERR. A DIAG_DATA read
   otherwise has one wait state.
 * A CMD write holds pready low until the sequencer has answered, at most 16

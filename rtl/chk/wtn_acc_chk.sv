@@ -1,0 +1,187 @@
+module wtn_acc_chk
+  import wtn_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic rst_sys_n,
+
+    input logic             psel,
+    input logic             penable,
+    input logic             pwrite,
+    input apb_addr_t        paddr,
+    input logic      [31:0] pwdata,
+    input logic      [ 3:0] pstrb,
+    input logic      [31:0] prdata,
+    input logic             pready,
+    input logic             pslverr,
+
+    input cfg_t cfg,
+    input logic cmd_valid,
+    input cmd_t cmd,
+    input logic cmd_done,
+    input logic cmd_refused,
+    input logic busy,
+    input logic ev_done,
+    input logic ev_err,
+    input logic ev_diag,
+    input logic ev_fault_det,
+    input logic ev_fault_inf,
+
+    input logic fault_det,
+    input logic fault_inf,
+    input logic irq,
+    input logic [2:0] irq_status,
+    input logic [2:0] irq_enable
+);
+
+  logic cmd_write;
+  logic complete;
+  logic [31:0] cmd_wait;
+
+  assign cmd_write = pwrite && paddr == ADDR_CMD && pstrb == 4'hF;
+  assign complete  = psel && penable && pready;
+
+  // reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) rst || !rst_sys_n |-> !pready);
+
+  // apb4 master side, checked on the bench
+  a_penable_in_transfer :
+  assert property (@(posedge clk) disable iff (rst) penable |-> psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (rst) psel && !penable |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_wait_holds_transfer :
+  assert property (@(posedge clk) disable iff (rst)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  // apb4 slave side
+  a_no_wait_state :
+  assert property (@(posedge clk) disable iff (rst)
+      psel && !penable && !cmd_write |=> pready || rst || !rst_sys_n);
+
+  a_slverr_on_completion :
+  assert property (@(posedge clk) disable iff (rst) pslverr |-> complete);
+
+  a_cmd_reads_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      complete && !pwrite && paddr == ADDR_CMD |-> prdata == '0 && !pslverr);
+
+  a_unaligned_refused :
+  assert property (@(posedge clk) disable iff (rst) complete && paddr[1:0] != 2'b00 |-> pslverr);
+
+  a_partial_write_refused :
+  assert property (@(posedge clk) disable iff (rst)
+      complete && pwrite && pstrb != 4'hF |-> pslverr);
+
+  // command handshake
+  a_cmd_from_access :
+  assert property (@(posedge clk) disable iff (rst) cmd_valid |-> psel && penable && cmd_write);
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (rst) cmd_valid && !cmd_done |=> cmd_valid && $stable(
+      cmd
+  ));
+
+  a_cmd_done_answers :
+  assert property (@(posedge clk) disable iff (rst) cmd_done |-> cmd_valid);
+
+  a_cmd_completes :
+  assert property (@(posedge clk) disable iff (rst || !rst_sys_n)
+      cmd_valid |-> pready == cmd_done && pslverr == (cmd_done && cmd_refused));
+
+  always_ff @(posedge clk) begin
+    if (rst || !cmd_valid || cmd_done) cmd_wait <= '0;
+    else cmd_wait <= cmd_wait + 1;
+  end
+
+  a_cmd_wait_bound :
+  assert property (@(posedge clk) disable iff (rst) cmd_wait <= CMD_MAX_WAIT);
+
+  // configuration moves only while idle
+  a_cfg_idle :
+  assert property (@(posedge clk) disable iff (rst) !$stable(cfg) |-> !$past(busy));
+
+  // sticky bits and lines
+  a_irq_line :
+  assert property (@(posedge clk) disable iff (rst) irq == |(irq_status & irq_enable));
+
+  a_done_sets :
+  assert property (@(posedge clk) disable iff (rst) ev_done |=> irq_status[0]);
+  a_err_sets :
+  assert property (@(posedge clk) disable iff (rst) ev_err |=> irq_status[1]);
+  a_diag_sets :
+  assert property (@(posedge clk) disable iff (rst) ev_diag |=> irq_status[2]);
+  a_det_sets :
+  assert property (@(posedge clk) disable iff (rst) ev_fault_det |=> fault_det);
+  a_inf_sets :
+  assert property (@(posedge clk) disable iff (rst) ev_fault_inf |=> fault_inf);
+
+  a_det_sticky :
+  assert property (@(posedge clk) disable iff (rst)
+      fault_det && !(complete && pwrite && paddr == ADDR_FAULT && pstrb == 4'hF && pwdata[0])
+      |=> fault_det);
+
+  a_inf_sticky :
+  assert property (@(posedge clk) disable iff (rst)
+      fault_inf && !(complete && pwrite && paddr == ADDR_FAULT && pstrb == 4'hF && pwdata[1])
+      |=> fault_inf);
+
+  c_cmd_refused :
+  cover property (@(posedge clk) disable iff (rst) cmd_done && cmd_refused);
+  c_cfg_refused :
+  cover property (@(posedge clk) disable iff (rst)
+      complete && pwrite && paddr == ADDR_CFG_SESSION && pslverr);
+  c_set_and_clear :
+  cover property (@(posedge clk) disable iff (rst)
+      ev_done && complete && pwrite && paddr == ADDR_IRQ_STATUS && pwdata[0]);
+
+endmodule
+
+bind wtn_acc wtn_acc_chk u_acc_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .rst_sys_n   (rst_sys_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .cfg         (ctrl.cfg),
+    .cmd_valid   (ctrl.cmd_valid),
+    .cmd         (ctrl.cmd),
+    .cmd_done    (ctrl.cmd_done),
+    .cmd_refused (ctrl.cmd_refused),
+    .busy        (ctrl.status.busy),
+    .ev_done     (ctrl.ev_done),
+    .ev_err      (ctrl.ev_err),
+    .ev_diag     (ctrl.ev_diag),
+    .ev_fault_det(ctrl.ev_fault_det),
+    .ev_fault_inf(ctrl.ev_fault_inf),
+    .fault_det   (fault_det),
+    .fault_inf   (fault_inf),
+    .irq         (irq),
+    .irq_status  (u_regs.irq_status),
+    .irq_enable  (u_regs.irq_enable)
+);

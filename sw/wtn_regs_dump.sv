@@ -1,0 +1,364 @@
+module wtn_regs_dump;
+  import wtn_pkg::*;
+
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned FIELD_W = 32;
+
+  logic clk;
+  logic rst;
+  logic access_valid;
+  logic access_write;
+  apb_addr_t access_addr;
+  logic [DATA_W-1:0] access_wdata;
+  logic [3:0] access_strb;
+  logic access_ready;
+  logic [DATA_W-1:0] access_rdata;
+  logic access_error;
+  // verilator lint_off UNUSEDSIGNAL
+  // the lines are seen through the FAULT and IRQ_STATUS reads
+  logic fault_det;
+  logic fault_inf;
+  logic irq;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wtn_ctrl_if ctrl ();
+
+  wtn_acc_regs u_regs (
+      .clk         (clk),
+      .rst         (rst),
+      .access_valid(access_valid),
+      .access_write(access_write),
+      .access_addr (access_addr),
+      .access_wdata(access_wdata),
+      .access_strb (access_strb),
+      .access_ready(access_ready),
+      .access_rdata(access_rdata),
+      .access_error(access_error),
+      .ctrl        (ctrl),
+      .fault_det   (fault_det),
+      .fault_inf   (fault_inf),
+      .irq         (irq)
+  );
+
+  always #5 clk = !clk;
+
+  int out;
+
+  function automatic void entry(string name, logic [FIELD_W-1:0] value);
+    $fdisplay(out, "%s 0x%08x", name, value);
+  endfunction
+
+  // a field is printed as its shift and its in-place mask
+  function automatic void field(string name, logic [FIELD_W-1:0] mask);
+    int shift;
+    shift = 0;
+    while (shift < FIELD_W - 1 && !mask[shift]) shift++;
+    entry({name, "_SHIFT"}, FIELD_W'(shift));
+    entry({name, "_MASK"}, mask);
+  endfunction
+
+  task automatic access (input logic write, input apb_addr_t addr, input logic [DATA_W-1:0] data,
+                         output logic [DATA_W-1:0] read_data);
+    @(negedge clk);
+    access_valid = 1'b1;
+    access_write = write;
+    access_addr  = addr;
+    access_wdata = data;
+    access_strb  = 4'hF;
+    #1;
+    if (!access_ready || access_error) $fatal(1, "access to 0x%03x refused", addr);
+    read_data = access_rdata;
+    @(negedge clk);
+    access_valid = 1'b0;
+  endtask
+
+  task automatic reset_value(string name, apb_addr_t addr);
+    logic [DATA_W-1:0] value;
+    access (1'b0, addr, '0, value);
+    entry({name, "_RESET"}, value);
+  endtask
+
+  // bits of a register that take a written one
+  task automatic writable(string name, apb_addr_t addr);
+    logic [DATA_W-1:0] value;
+    access (1'b1, addr, '1, value);
+    access (1'b0, addr, '0, value);
+    entry({name, "_WRITABLE"}, value);
+  endtask
+
+  // bits of CMD that reach one command field
+  task automatic command_field(string name, logic use_slice);
+    logic [DATA_W-1:0] mask;
+    mask = '0;
+    for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      @(negedge clk);
+      access_valid = 1'b1;
+      access_write = 1'b1;
+      access_addr  = ADDR_CMD;
+      access_wdata = DATA_W'(1) << bit_index;
+      access_strb  = 4'hF;
+      #1;
+      if (!ctrl.cmd_valid) $fatal(1, "CMD write not forwarded");
+      if (use_slice ? (ctrl.cmd.slice != '0) : (ctrl.cmd.op != CMD_NOP)) mask[bit_index] = 1'b1;
+    end
+    access_valid = 1'b0;
+    field(name, mask);
+  endtask
+
+  // bit of a sticky register that one event sets
+  task automatic event_bit(string name, apb_addr_t addr, int event_index);
+    logic [DATA_W-1:0] value;
+    @(negedge clk);
+    {ctrl.ev_done, ctrl.ev_err, ctrl.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = 5'b10000
+        >> event_index;
+    @(negedge clk);
+    {ctrl.ev_done, ctrl.ev_err, ctrl.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
+    access (1'b0, addr, '0, value);
+    field(name, value);
+    access (1'b1, addr, '1, value);
+  endtask
+
+  cfg_session_t session;
+  cfg_capture_t capture;
+  cfg_qch_t qch;
+  cfg_otp_t otp;
+  status_t status;
+  err_t err;
+  diag_t diag;
+  logic [DATA_W-1:0] row_mask;
+
+  initial begin
+    string path;
+    if (!$value$plusargs("out=%s", path)) $fatal(1, "usage: +out=<dump file>");
+    out = $fopen(path, "w");
+    if (out == 0) $fatal(1, "cannot write %s", path);
+    clk = 1'b0;
+    rst = 1'b1;
+    access_valid = 1'b0;
+    access_write = 1'b0;
+    access_addr = '0;
+    access_wdata = '0;
+    access_strb = '0;
+    ctrl.cmd_done = 1'b0;
+    ctrl.cmd_refused = 1'b0;
+    ctrl.status = '0;
+    ctrl.err = '0;
+    ctrl.predict = '0;
+    ctrl.cycles = '0;
+    ctrl.fail_map = '0;
+    ctrl.diag = '0;
+    ctrl.misr_value = '0;
+    {ctrl.ev_done, ctrl.ev_err, ctrl.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
+
+    // map
+    entry("REG_ID", FIELD_W'(ADDR_ID));
+    entry("REG_CFG_SESSION", FIELD_W'(ADDR_CFG_SESSION));
+    entry("REG_CFG_CAPTURE", FIELD_W'(ADDR_CFG_CAPTURE));
+    entry("REG_CFG_QCH", FIELD_W'(ADDR_CFG_QCH));
+    entry("REG_CFG_QTIMEOUT", FIELD_W'(ADDR_CFG_QTIMEOUT));
+    entry("REG_CFG_OTP_BASE", FIELD_W'(ADDR_CFG_OTP_BASE));
+    entry("REG_CFG_OTP", FIELD_W'(ADDR_CFG_OTP));
+    entry("REG_CFG_DIAG", FIELD_W'(ADDR_CFG_DIAG));
+    entry("REG_CMD", FIELD_W'(ADDR_CMD));
+    entry("REG_STATUS", FIELD_W'(ADDR_STATUS));
+    entry("REG_PREDICT", FIELD_W'(ADDR_PREDICT));
+    entry("REG_CYCLES", FIELD_W'(ADDR_CYCLES));
+    entry("REG_FAIL_MAP", FIELD_W'(ADDR_FAIL_MAP));
+    entry("REG_ERR", FIELD_W'(ADDR_ERR));
+    entry("REG_FAULT", FIELD_W'(ADDR_FAULT));
+    entry("REG_IRQ_EN", FIELD_W'(ADDR_IRQ_EN));
+    entry("REG_IRQ_STATUS", FIELD_W'(ADDR_IRQ_STATUS));
+    entry("REG_DIAG", FIELD_W'(ADDR_DIAG));
+    entry("REG_DIAG_ROW", FIELD_W'(ADDR_DIAG_ROW));
+    entry("REG_MISR_LO", FIELD_W'(ADDR_MISR_LO));
+    entry("REG_MISR_HI", FIELD_W'(ADDR_MISR_HI));
+    entry("REG_COMP_STATUS", FIELD_W'(ADDR_COMP_STATUS));
+    for (int word = 0; word < MASK_WORDS; word++) begin
+      entry($sformatf("REG_DIAG_DATA%0d", word), FIELD_W'(ADDR_DIAG_DATA) + FIELD_W'(4 * word));
+      entry($sformatf("REG_ATE_MASK%0d", word), FIELD_W'(ADDR_ATE_MASK) + FIELD_W'(4 * word));
+    end
+    entry("DIAG_DATA_WORDS", FIELD_W'(NUM_CHAINS / DATA_W));
+    entry("ATE_MASK_WORDS", FIELD_W'(MASK_WORDS));
+    entry("ID_VALUE", ID_VALUE);
+
+    // fields of the package structs
+    session = '0;
+    session.mode = '1;
+    field("CFG_SESSION_MODE", FIELD_W'(session));
+    session = '0;
+    session.stop_on_fail = '1;
+    field("CFG_SESSION_STOP_ON_FAIL", FIELD_W'(session));
+    session = '0;
+    session.slices = '1;
+    field("CFG_SESSION_SLICES", FIELD_W'(session));
+    session = '0;
+    session.pats = '1;
+    field("CFG_SESSION_PATS", FIELD_W'(session));
+    session = '0;
+    session.chain_len = '1;
+    field("CFG_SESSION_CHAIN_LEN", FIELD_W'(session));
+    entry("MODE_SLICE", FIELD_W'(MODE_SLICE));
+    entry("MODE_KEYON", FIELD_W'(MODE_KEYON));
+
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      capture = '0;
+      capture.pulses[group] = '1;
+      field($sformatf("CFG_CAPTURE_PULSES%0d", group), FIELD_W'(capture));
+    end
+    capture = '0;
+    capture.group_mask = '1;
+    field("CFG_CAPTURE_GROUP_MASK", FIELD_W'(capture));
+    capture = '0;
+    capture.stagger = '1;
+    field("CFG_CAPTURE_STAGGER", FIELD_W'(capture));
+
+    qch = '0;
+    qch.retries = '1;
+    field("CFG_QCH_RETRIES", FIELD_W'(qch));
+    qch = '0;
+    qch.retry_wait = '1;
+    field("CFG_QCH_RETRY_WAIT", FIELD_W'(qch));
+    qch = '0;
+    qch.reset_hold = '1;
+    field("CFG_QCH_RESET_HOLD", FIELD_W'(qch));
+    qch = '0;
+    qch.wake_abort = '1;
+    field("CFG_QCH_WAKE_ABORT", FIELD_W'(qch));
+
+    field("CFG_QTIMEOUT_CYCLES", FIELD_W'({$bits(ctrl.cfg.qtimeout) {1'b1}}));
+    field("CFG_OTP_BASE_BASE", FIELD_W'({$bits(ctrl.cfg.otp_base) {1'b1}}));
+
+    otp = '0;
+    otp.retries = '1;
+    field("CFG_OTP_RETRIES", FIELD_W'(otp));
+    otp = '0;
+    otp.pready_timeout = '1;
+    field("CFG_OTP_PREADY_TIMEOUT", FIELD_W'(otp));
+    field("CFG_DIAG_ENABLE", FIELD_W'({$bits(ctrl.cfg.diag_enable) {1'b1}}));
+
+    entry("CMD_NOP", FIELD_W'(CMD_NOP));
+    entry("CMD_RUN", FIELD_W'(CMD_RUN));
+    entry("CMD_RUN_SLICE", FIELD_W'(CMD_RUN_SLICE));
+    entry("CMD_ABORT", FIELD_W'(CMD_ABORT));
+    entry("CMD_CLEAR", FIELD_W'(CMD_CLEAR));
+
+    status = '0;
+    status.busy = '1;
+    field("STATUS_BUSY", FIELD_W'(status));
+    status = '0;
+    status.done = '1;
+    field("STATUS_DONE", FIELD_W'(status));
+    status = '0;
+    status.pass = '1;
+    field("STATUS_PASS", FIELD_W'(status));
+    status = '0;
+    status.fail = '1;
+    field("STATUS_FAIL", FIELD_W'(status));
+    status = '0;
+    status.aborted = '1;
+    field("STATUS_ABORTED", FIELD_W'(status));
+    status = '0;
+    status.diag_pending = '1;
+    field("STATUS_DIAG_PENDING", FIELD_W'(status));
+    status = '0;
+    status.ready = '1;
+    field("STATUS_READY", FIELD_W'(status));
+    status = '0;
+    status.otp_open = '1;
+    field("STATUS_OTP_OPEN", FIELD_W'(status));
+    status = '0;
+    status.phase = phase_e'('1);
+    field("STATUS_PHASE", FIELD_W'(status));
+    status = '0;
+    status.slice = '1;
+    field("STATUS_SLICE", FIELD_W'(status));
+    status = '0;
+    status.wake_seen = '1;
+    field("STATUS_WAKE_SEEN", FIELD_W'(status));
+    status = '0;
+    status.diag_session = '1;
+    field("STATUS_DIAG_SESSION", FIELD_W'(status));
+    status = '0;
+    status.ate = '1;
+    field("STATUS_ATE", FIELD_W'(status));
+
+    entry("PHASE_IDLE", FIELD_W'(PHASE_IDLE));
+    entry("PHASE_FETCH", FIELD_W'(PHASE_FETCH));
+    entry("PHASE_QUIESCE", FIELD_W'(PHASE_QUIESCE));
+    entry("PHASE_DENY_WAIT", FIELD_W'(PHASE_DENY_WAIT));
+    entry("PHASE_ENTER", FIELD_W'(PHASE_ENTER));
+    entry("PHASE_SHIFT", FIELD_W'(PHASE_SHIFT));
+    entry("PHASE_CAPTURE", FIELD_W'(PHASE_CAPTURE));
+    entry("PHASE_SLICE_END", FIELD_W'(PHASE_SLICE_END));
+    entry("PHASE_EXIT", FIELD_W'(PHASE_EXIT));
+    entry("PHASE_RELEASE", FIELD_W'(PHASE_RELEASE));
+    entry("PHASE_ATE", FIELD_W'(PHASE_ATE));
+    entry("PHASE_LOCKOUT", FIELD_W'(PHASE_LOCKOUT));
+
+    err = '0;
+    err.code = err_code_e'('1);
+    field("ERR_CODE", FIELD_W'(err));
+    err = '0;
+    err.slice = '1;
+    field("ERR_SLICE", FIELD_W'(err));
+    entry("ERR_NONE", FIELD_W'(ERR_NONE));
+    entry("ERR_CFG", FIELD_W'(ERR_CFG));
+    entry("ERR_OTP", FIELD_W'(ERR_OTP));
+    entry("ERR_DENIED", FIELD_W'(ERR_DENIED));
+    entry("ERR_QTIMEOUT", FIELD_W'(ERR_QTIMEOUT));
+    entry("ERR_WATCHDOG", FIELD_W'(ERR_WATCHDOG));
+
+    diag = '0;
+    diag.valid = '1;
+    field("DIAG_VALID", FIELD_W'(diag));
+    diag = '0;
+    diag.no_fail = '1;
+    field("DIAG_NO_FAIL", FIELD_W'(diag));
+    diag = '0;
+    diag.invalid = '1;
+    field("DIAG_INVALID", FIELD_W'(diag));
+    diag = '0;
+    diag.slice = '1;
+    field("DIAG_SLICE", FIELD_W'(diag));
+    diag = '0;
+    diag.interval = '1;
+    field("DIAG_INTERVAL", FIELD_W'(diag));
+    diag = '0;
+    diag.pattern = '1;
+    field("DIAG_PATTERN", FIELD_W'(diag));
+
+    // behaviour of the register file itself
+    repeat (2) @(negedge clk);
+    rst = 1'b0;
+    reset_value("CFG_SESSION", ADDR_CFG_SESSION);
+    reset_value("CFG_CAPTURE", ADDR_CFG_CAPTURE);
+    reset_value("CFG_QCH", ADDR_CFG_QCH);
+    reset_value("CFG_QTIMEOUT", ADDR_CFG_QTIMEOUT);
+    reset_value("CFG_OTP_BASE", ADDR_CFG_OTP_BASE);
+    reset_value("CFG_OTP", ADDR_CFG_OTP);
+    reset_value("CFG_DIAG", ADDR_CFG_DIAG);
+    writable("CFG_SESSION", ADDR_CFG_SESSION);
+    access (1'b0, ADDR_CFG_SESSION, '0, row_mask);
+    if (row_mask != DATA_W'(ctrl.cfg.session)) $fatal(1, "CFG_SESSION differs from cfg.session");
+    writable("CFG_CAPTURE", ADDR_CFG_CAPTURE);
+    writable("CFG_QCH", ADDR_CFG_QCH);
+    writable("CFG_QTIMEOUT", ADDR_CFG_QTIMEOUT);
+    writable("CFG_OTP_BASE", ADDR_CFG_OTP_BASE);
+    writable("CFG_OTP", ADDR_CFG_OTP);
+    writable("CFG_DIAG", ADDR_CFG_DIAG);
+    writable("IRQ_EN", ADDR_IRQ_EN);
+    writable("DIAG_ROW", ADDR_DIAG_ROW);
+    access (1'b0, ADDR_DIAG_ROW, '0, row_mask);
+    field("DIAG_ROW_ROW", row_mask);
+    command_field("CMD_OP", 1'b0);
+    command_field("CMD_SLICE", 1'b1);
+    event_bit("IRQ_DONE", ADDR_IRQ_STATUS, 0);
+    event_bit("IRQ_ERR", ADDR_IRQ_STATUS, 1);
+    event_bit("IRQ_DIAG", ADDR_IRQ_STATUS, 2);
+    event_bit("FAULT_DET", ADDR_FAULT, 3);
+    event_bit("FAULT_INF", ADDR_FAULT, 4);
+    $fclose(out);
+    $finish;
+  end
+
+endmodule
