@@ -1,0 +1,29 @@
+wtn_pkg.sv
+wtn_tables_pkg.sv
+wtn_ctrl_if.sv
+wtn_gold_if.sv
+wtn_prpg_if.sv
+wtn_misr_if.sv
+wtn_mask_if.sv
+wtn_occ_if.sv
+wtn_qch_if.sv
+wtn_xctl_if.sv
+wtn_sync.sv
+wtn_sync_pulse.sv
+wtn_sync_handshake.sv
+wtn_rst_sync.sv
+wtn_clk_gate.sv
+wtn_clk_mux.sv
+wtn_ram_1p.sv
+wtn_crc32.sv
+wtn_acc_regs.sv
+wtn_acc.sv
+wtn_seq_predict.sv
+wtn_seq.sv
+wtn_qch.sv
+wtn_xctl.sv
+wtn_gold.sv
+wtn_prpg.sv
+wtn_misr.sv
+wtn_occ.sv
+wtn_top.sv

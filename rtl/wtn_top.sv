@@ -1,0 +1,218 @@
+module wtn_top
+  import wtn_pkg::*;
+(
+    // clocks and resets
+    input logic clk_sys,
+    input logic rst_sys_n,
+    input logic clk_tst,
+    input logic rst_tst_n,
+    input logic tck,
+    input logic trst_n,
+
+    // apb4 slave
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // apb4 master to the otp
+    output logic        otp_psel,
+    output logic        otp_penable,
+    output logic        otp_pwrite,
+    output logic [31:0] otp_paddr,
+    output logic [31:0] otp_pwdata,
+    output logic [ 3:0] otp_pstrb,
+    output logic [ 2:0] otp_pprot,
+    input  logic [31:0] otp_prdata,
+    input  logic        otp_pready,
+    input  logic        otp_pslverr,
+
+    // q-channel
+    output logic qreq_n,
+    input  logic qaccept_n,
+    input  logic qdeny,
+    input  logic qactive,
+
+    // jtag
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+
+    // domain
+    output logic [NUM_GROUPS-1:0] dom_clk,
+    output logic                  dom_se,
+    output logic [NUM_CHAINS-1:0] dom_si,
+    input  logic [NUM_CHAINS-1:0] dom_so,
+    output logic                  dom_rst_n,
+    output logic                  dom_test_mode,
+    output logic                  dom_iso_en,
+    output logic                  dom_hold_en,
+    output logic                  dom_mem_bypass,
+
+    // ate channels
+    input  logic [ATE_CHANNELS-1:0] ate_si,
+    output logic [ATE_CHANNELS-1:0] ate_so,
+
+    // safety
+    output logic fault_det,
+    output logic fault_inf,
+    output logic irq
+);
+
+  logic rst;
+
+  wtn_ctrl_if ctrl_if ();
+  wtn_gold_if gold_if ();
+  wtn_prpg_if prpg_if ();
+  wtn_misr_if misr_if ();
+  wtn_mask_if mask_if ();
+  wtn_occ_if occ_if ();
+  wtn_qch_if qch_if ();
+  wtn_xctl_if xctl_if ();
+
+  // system reset
+  wtn_rst_sync u_rst_sys (
+      .clk     (clk_sys),
+      .rst_n_in(rst_sys_n),
+      .rst     (rst)
+  );
+
+  // registers and commands
+  wtn_acc u_acc (
+      .clk      (clk_sys),
+      .rst      (rst),
+      .rst_sys_n(rst_sys_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .ctrl     (ctrl_if.acc),
+      .fault_det(fault_det),
+      .fault_inf(fault_inf),
+      .irq      (irq)
+  );
+
+  // session engine
+  wtn_seq u_seq (
+      .clk   (clk_sys),
+      .rst   (rst),
+      .ctrl  (ctrl_if.seq),
+      .gold  (gold_if.seq),
+      .prpg  (prpg_if.seq),
+      .misr  (misr_if.seq),
+      .occ   (occ_if.seq),
+      .qch   (qch_if.seq),
+      .xctl  (xctl_if.seq),
+      .dom_se(dom_se)
+  );
+
+  // q-channel and domain reset
+  wtn_qch u_qch (
+      .clk      (clk_sys),
+      .rst      (rst),
+      .ctrl     (ctrl_if.cfg_rd),
+      .qch      (qch_if.qch),
+      .xctl     (xctl_if.qch),
+      .qaccept_n(qaccept_n),
+      .qdeny    (qdeny),
+      .qactive  (qactive),
+      .qreq_n   (qreq_n),
+      .dom_rst_n(dom_rst_n)
+  );
+
+  // test controls and masks
+  wtn_xctl u_xctl (
+      .clk           (clk_sys),
+      .rst           (rst),
+      .ctrl          (ctrl_if.cfg_rd),
+      .xctl          (xctl_if.xctl),
+      .mask          (mask_if.xctl),
+      .dom_test_mode (dom_test_mode),
+      .dom_iso_en    (dom_iso_en),
+      .dom_hold_en   (dom_hold_en),
+      .dom_mem_bypass(dom_mem_bypass)
+  );
+
+  // otp records
+  wtn_gold u_gold (
+      .clk        (clk_sys),
+      .rst        (rst),
+      .gold       (gold_if.gold),
+      .ctrl       (ctrl_if.cfg_rd),
+      .otp_psel   (otp_psel),
+      .otp_penable(otp_penable),
+      .otp_pwrite (otp_pwrite),
+      .otp_paddr  (otp_paddr),
+      .otp_pwdata (otp_pwdata),
+      .otp_pstrb  (otp_pstrb),
+      .otp_pprot  (otp_pprot),
+      .otp_prdata (otp_prdata),
+      .otp_pready (otp_pready),
+      .otp_pslverr(otp_pslverr)
+  );
+
+  // scan-in
+  wtn_prpg u_prpg (
+      .clk    (clk_sys),
+      .rst    (rst),
+      .prpg_if(prpg_if.prpg)
+  );
+
+  // scan-out
+  wtn_misr u_misr (
+      .clk    (clk_sys),
+      .rst    (rst),
+      .dom_so (dom_so),
+      .misr_if(misr_if.misr),
+      .mask_if(mask_if.misr),
+      .ctrl_if(ctrl_if.misr)
+  );
+
+  // domain clocks
+  wtn_occ u_occ (
+      .clk_sys  (clk_sys),
+      .rst      (rst),
+      .clk_tst  (clk_tst),
+      .rst_tst_n(rst_tst_n),
+      .occ_if   (occ_if.occ),
+      .ctrl_if  (ctrl_if.cfg_rd),
+      .dom_clk  (dom_clk)
+  );
+
+  assign dom_si = prpg_if.scan_in;
+
+  // tap, ate framer, decompressor and compactor are not built yet: idle outputs
+  assign tdo    = 1'b0;
+  assign tdo_en = 1'b0;
+  assign ate_so = '0;
+
+  // inputs of the parts not built yet, and strobes read only by the bound checkers
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    tck,
+    trst_n,
+    tms,
+    tdi,
+    ate_si,
+    mask_if.ate_mask,
+    prpg_if.state,
+    misr_if.pattern_last,
+    misr_if.signature
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

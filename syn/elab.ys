@@ -1,0 +1,12 @@
+# whole design: no latch but the clock-gate latch, no loop, no undriven or multiply driven net
+read_slang -F rtl/wtn.f --top wtn_top
+hierarchy -check -top wtn_top
+proc
+opt_clean
+check -assert
+select -assert-none t:$adlatch t:$dlatchsr t:$sr %u %u
+select -assert-min 1 t:$dlatch
+select -assert-none t:$dlatch w:*u_gate*.enable_latched %ci1 %d
+flatten
+check -assert
+stat
