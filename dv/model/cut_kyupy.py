@@ -1,0 +1,222 @@
+import pickle
+from pathlib import Path
+
+import numpy as np
+from kyupy import logic, verilog
+from kyupy.logic_sim import LogicSim
+from kyupy.techlib import TechLib
+
+GROUPS = 4
+CHAINS = 160
+CHAIN_LENGTH = 150
+GROUP_CHAINS = CHAINS // GROUPS
+GROUP_CELLS = GROUP_CHAINS * CHAIN_LENGTH
+SCAN_CELLS = CHAINS * CHAIN_LENGTH
+BATCH = 256
+X = 2
+
+FN_IN_WIDTH = 20
+MEM_DATA_WIDTH = 4
+PROBE_WIDTH = 16
+
+# uncontrolled capture cells (chain, cell), in x_probe bit order
+X_CELLS = ([(39, CHAIN_LENGTH - 3 + bit) for bit in range(3)]
+           + [(119, CHAIN_LENGTH - 6 + bit) for bit in range(6)]
+           + [(159, CHAIN_LENGTH - 7 + bit) for bit in range(7)])
+X_CHAINS = (39, 119, 159)
+
+ROOT = Path(__file__).resolve().parents[2]
+NETLIST = ROOT / 'build' / 'cut' / 'cut_capture.v'
+
+YOSYS_GATES = TechLib(r"""
+$_BUF_   input(A)     output(Y) Y=BUF1(A) ;
+$_NOT_   input(A)     output(Y) Y=INV1(A) ;
+$_AND_   input(A,B)   output(Y) Y=AND2(A,B) ;
+$_NAND_  input(A,B)   output(Y) Y=NAND2(A,B) ;
+$_OR_    input(A,B)   output(Y) Y=OR2(A,B) ;
+$_NOR_   input(A,B)   output(Y) Y=NOR2(A,B) ;
+$_XOR_   input(A,B)   output(Y) Y=XOR2(A,B) ;
+$_XNOR_  input(A,B)   output(Y) Y=XNOR2(A,B) ;
+$_MUX_   input(A,B,S) output(Y) Y=MUX21(A,B,S) ;
+$_DFF_P_ input(C,D)   output(Q) Q=DFF(D,C) ;
+""")
+
+
+def netlist_cell_types(path=NETLIST):
+    types = set()
+    with open(path) as netlist:
+        for line in netlist:
+            words = line.split()
+            if len(words) >= 3 and words[2] == '(' and words[0].startswith('\\$'):
+                types.add(words[0][1:])
+            elif len(words) >= 2 and words[0].startswith('\\$_'):
+                types.add(words[0][1:])
+    return types
+
+
+def unknown_cell_types(path=NETLIST):
+    return sorted(kind for kind in netlist_cell_types(path) if kind not in YOSYS_GATES.cells)
+
+
+def _flop_of(node):
+    while 'dff' not in node.kind.lower():
+        node = node.ins[0].driver
+    return node
+
+
+def _remove_dangling(circuit):
+    keep = set(circuit.io_nodes) | {node for node in circuit.nodes if 'dff' in node.kind.lower()}
+    for node in list(circuit.nodes):
+        if node.circuit is None or node in keep:
+            continue
+        if not any(line is not None for line in node.outs):
+            circuit.remove_dangling_nodes(node, keep=keep)
+
+
+def load_circuit(path=NETLIST):
+    """Returns the capture netlist and the flop name of every scan cell in group vector order."""
+    path = Path(path)
+    cache = path.with_suffix('.pickle')
+    if cache.exists() and cache.stat().st_mtime > path.stat().st_mtime:
+        with open(cache, 'rb') as file:
+            return pickle.load(file)
+    unknown = unknown_cell_types(path)
+    if unknown:
+        raise ValueError(f'kyupy has no model for cell types {unknown}')
+    circuit = verilog.load(str(path), tlib=YOSYS_GATES)
+    circuit.resolve_tlib_cells(YOSYS_GATES)
+    cell_flops = [_flop_of(circuit.forks[f'u_top.group_q[{bit}]']).name for bit in range(SCAN_CELLS)]
+
+    # Named aliases without readers would keep kyupy from scheduling the nets that feed them.
+    _remove_dangling(circuit)
+    with open(cache, 'wb') as file:
+        pickle.dump((circuit, cell_flops), file)
+    return circuit, cell_flops
+
+
+def pulse_schedule(pulses, mask=0, stagger=False):
+    """Groups pulsed in each capture cycle, as a list of tuples."""
+    active = [group for group in range(GROUPS) if not (mask >> group) & 1]
+    for group in active:
+        if not 1 <= pulses[group] <= 4:
+            raise ValueError(f'pulse count {pulses[group]} for group {group}')
+    if stagger:
+        return [(group,) for group in active for _ in range(pulses[group])]
+    if not active:
+        return []
+    length = max(pulses[group] for group in active)
+    return [tuple(group for group in active if cycle >= length - pulses[group])
+            for cycle in range(length)]
+
+
+def _bits(value, width, patterns):
+    value = np.broadcast_to(np.asarray(value, dtype=np.int64), (patterns,))
+    return ((value[:, None] >> np.arange(width)) & 1).astype(np.uint8)
+
+
+class CutSim:
+
+    def __init__(self, netlist=NETLIST, patterns=BATCH):
+        self.circuit, cell_flops = load_circuit(netlist)
+        self.patterns = patterns
+        self.sims = {}
+        s_index = {node.name: index for index, node in enumerate(self.circuit.s_nodes)}
+
+        # scan cell k of the group vectors, in group k // GROUP_CELLS
+        self.cell_s_locs = np.array([s_index[name] for name in cell_flops], dtype=np.int64)
+        if len(set(self.cell_s_locs.tolist())) != SCAN_CELLS:
+            raise ValueError('scan cells do not map to distinct flops')
+        scan = set(self.cell_s_locs.tolist())
+        self.other_s_locs = np.array([index for index, node in enumerate(self.circuit.s_nodes)
+                                      if 'dff' in node.kind.lower() and index not in scan], dtype=np.int64)
+
+        self.port_s_locs = {}
+        for index, node in enumerate(self.circuit.io_nodes):
+            self.port_s_locs[node.name] = index
+
+    def _sim(self, m):
+        if m not in self.sims:
+            self.sims[m] = LogicSim(self.circuit, sims=self.patterns, m=m)
+        return self.sims[m]
+
+    def _port_locs(self, name, width):
+        return np.array([self.port_s_locs[f'{name}[{bit}]'] if width > 1 or f'{name}[0]' in self.port_s_locs
+                         else self.port_s_locs[name] for bit in range(width)])
+
+    @staticmethod
+    def _to_bp(values, m):
+        # values [signals, patterns] of 0, 1 or X
+        ones = np.packbits(values == 1, axis=-1, bitorder='little')
+        if m == 2:
+            return ones[:, None, :]
+        unknown = np.packbits(values == X, axis=-1, bitorder='little')
+        return np.stack([ones | unknown, ones], axis=1)
+
+    def _from_bp(self, bp, m):
+        patterns = self.patterns
+        plane0 = np.unpackbits(bp[:, 0, :], axis=-1, bitorder='little')[:, :patterns]
+        if m == 2:
+            return plane0
+        plane1 = np.unpackbits(bp[:, 1, :], axis=-1, bitorder='little')[:, :patterns]
+        values = plane1.copy()
+        values[plane0 != plane1] = X
+        return values
+
+    def capture(self, state, pulses, mask=0, stagger=False, iso=True, bypass=True,
+                fn_in=None, mem_data=None, probe=None):
+        state = np.asarray(state, dtype=np.uint8)
+        count = state.shape[0]
+        if state.shape[1:] != (CHAINS, CHAIN_LENGTH) or count > self.patterns:
+            raise ValueError(f'state shape {state.shape}')
+        if iso:
+            fn_in = 0
+        if bypass:
+            mem_data = 0
+        unknown_source = fn_in is None or mem_data is None or probe is None
+        m = 4 if unknown_source or (state == X).any() else 2
+        sim = self._sim(m)
+        mdim = sim.mdim
+
+        def sources(value, width):
+            if value is None:
+                return np.full((width, self.patterns), X, dtype=np.uint8)
+            bits = np.zeros((width, self.patterns), dtype=np.uint8)
+            bits[:, :count] = _bits(value, width, count).T
+            return bits
+
+        # primary inputs
+        inputs = {
+            'dom_iso_en': sources(int(iso), 1),
+            'dom_mem_bypass': sources(int(bypass), 1),
+            'dom_hold_en': sources(1, 1),
+            'fn_in': sources(fn_in, FN_IN_WIDTH),
+            'x_mem_data': sources(mem_data, MEM_DATA_WIDTH),
+            'x_probe': sources(probe, PROBE_WIDTH),
+            'dom_si': sources(0, CHAINS),
+            'dom_clk': sources(0, GROUPS),
+        }
+        sim.s[0, :, :mdim, :] = 0
+        for name, values in inputs.items():
+            sim.s[0, self._port_locs(name, values.shape[0]), :mdim] = self._to_bp(values, m)
+
+        # scan state in group vector order
+        flat = np.zeros((SCAN_CELLS, self.patterns), dtype=np.uint8)
+        flat[:, :count] = state.reshape(count, SCAN_CELLS).T
+        cells = self._to_bp(flat, m)
+        other = self._to_bp(np.full((len(self.other_s_locs), self.patterns), X if m == 4 else 0, dtype=np.uint8), m)
+
+        for groups in pulse_schedule(pulses, mask, stagger):
+            sim.s[0, self.cell_s_locs, :mdim] = cells
+            sim.s[0, self.other_s_locs, :mdim] = other
+            sim.s_to_c()
+            sim.c_prop()
+            sim.c_to_s()
+            captured = sim.s[1, self.cell_s_locs, :mdim]
+            for group in groups:
+                span = slice(group * GROUP_CELLS, (group + 1) * GROUP_CELLS)
+                cells[span] = captured[span]
+            if 3 in groups:
+                other = sim.s[1, self.other_s_locs, :mdim].copy()
+
+        result = self._from_bp(cells, m)[:, :count]
+        return result.T.reshape(count, CHAINS, CHAIN_LENGTH).copy()

@@ -1,0 +1,18 @@
+CUT_BUILD := build/cut
+CUT_RTL := $(shell cat dv/cut/cut.f)
+CUT_NETLIST := $(CUT_BUILD)/cut_capture.v
+CUT_CHECK_SIM := $(CUT_BUILD)/cut_check/obj/cut_check_tb
+CUT_CHECK_SEED ?= 1
+
+$(CUT_NETLIST): $(CUT_RTL) dv/cut/cut_capture.sv dv/model/synth_cut.ys
+	mkdir -p $(CUT_BUILD)
+	yosys -q -l $(CUT_BUILD)/synth.log -s dv/model/synth_cut.ys
+
+$(CUT_CHECK_SIM): $(CUT_RTL) dv/cut/cut_hold_check.sv dv/cut/cut_bind.sv dv/tests/cut_check/cut_check_tb.sv
+	verilator --binary --timing --assert -O3 -j 0 -Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+	  -f dv/cut/cut.f dv/cut/cut_hold_check.sv dv/cut/cut_bind.sv dv/tests/cut_check/cut_check_tb.sv \
+	  --top-module cut_check_tb -Mdir $(CUT_BUILD)/cut_check/obj -o cut_check_tb
+
+.PHONY: cut_check
+cut_check: $(CUT_NETLIST) $(CUT_CHECK_SIM)
+	python3 dv/tests/cut_check/cut_check.py --seed $(CUT_CHECK_SEED)

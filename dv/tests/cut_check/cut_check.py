@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+import argparse
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / 'dv' / 'model'))
+
+import cut_kyupy as cut  # noqa: E402
+
+BATCHES = (
+    dict(pulses=(1, 2, 3, 4), mask=0b0000, stagger=False, iso=True, bypass=True),
+    dict(pulses=(2, 1, 4, 3), mask=0b0100, stagger=True, iso=True, bypass=True),
+    dict(pulses=(2, 2, 2, 2), mask=0b0000, stagger=False, iso=False, bypass=False),
+    dict(pulses=(3, 4, 1, 2), mask=0b1001, stagger=True, iso=False, bypass=False),
+    dict(pulses=(4, 4, 4, 4), mask=0b0000, stagger=True, iso=True, bypass=False),
+    dict(pulses=(1, 1, 1, 1), mask=0b1110, stagger=False, iso=True, bypass=True),
+)
+
+
+def config_word(batch, fn_in, mem_data, probe):
+    word = 0
+    for group, count in enumerate(batch['pulses']):
+        word |= count << (3 * group)
+    word |= batch['mask'] << 12
+    word |= int(batch['stagger']) << 16
+    word |= int(batch['iso']) << 17
+    word |= int(batch['bypass']) << 18
+    word |= fn_in << 19
+    word |= mem_data << 39
+    word |= probe << 43
+    return word
+
+
+def chain_words(bits):
+    # bits [..., CHAINS] of 0/1 -> hex words with chain 0 in bit 0
+    weights = 1 << np.arange(cut.CHAINS, dtype=object)
+    return [format(int(np.dot(row.astype(object), weights)), '040x') for row in bits]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--sim', default=str(ROOT / 'build/cut/cut_check/obj/cut_check_tb'))
+    parser.add_argument('--work', default=str(ROOT / 'build/cut/cut_check'))
+    args = parser.parse_args()
+    unknown = cut.unknown_cell_types()
+    print(f'cut_check: netlist cell types {sorted(cut.netlist_cell_types())}')
+    if unknown:
+        print(f'cut_check: FAIL, kyupy has no model for {unknown}')
+        return 1
+    work = Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+
+    batch_count = len(BATCHES)
+    patterns = batch_count * cut.BATCH
+    loads = rng.integers(0, 2, (patterns, cut.CHAINS, cut.CHAIN_LENGTH), dtype=np.uint8)
+    sources = [dict(fn_in=int(rng.integers(0, 1 << cut.FN_IN_WIDTH)),
+                    mem_data=int(rng.integers(0, 1 << cut.MEM_DATA_WIDTH)),
+                    probe=int(rng.integers(0, 1 << cut.PROBE_WIDTH))) for _ in BATCHES]
+
+    # shift cycle t carries cell CHAIN_LENGTH-1-t of every chain
+    stimulus = loads[:, :, ::-1].transpose(0, 2, 1).reshape(-1, cut.CHAINS)
+    (work / 'stimulus.hex').write_text('\n'.join(chain_words(stimulus)) + '\n')
+    words = [config_word(BATCHES[pattern // cut.BATCH], **sources[pattern // cut.BATCH])
+             for pattern in range(patterns)]
+    (work / 'config.hex').write_text('\n'.join(format(word, '016x') for word in words) + '\n')
+
+    unload_path = work / 'unload.hex'
+    start = time.time()
+    run = subprocess.run([args.sim, f'+patterns={patterns}', f'+stimulus={work / "stimulus.hex"}',
+                          f'+config={work / "config.hex"}', f'+unload={unload_path}'],
+                         capture_output=True, text=True)
+    print(run.stdout.strip())
+    if run.returncode != 0 or 'Error' in run.stdout or 'Error' in run.stderr:
+        print(run.stderr)
+        print('cut_check: FAIL, simulator error')
+        return 1
+    print(f'cut_check: RTL run took {time.time() - start:.1f} s')
+
+    lines = unload_path.read_text().split()
+    if len(lines) != patterns * cut.CHAIN_LENGTH:
+        print(f'cut_check: FAIL, {len(lines)} unload lines for {patterns} patterns')
+        return 1
+    values = np.array([[int(line, 16) >> chain & 1 for chain in range(cut.CHAINS)] for line in lines],
+                      dtype=np.uint8)
+    unloaded = values.reshape(patterns, cut.CHAIN_LENGTH, cut.CHAINS).transpose(0, 2, 1)[:, :, ::-1]
+
+    model = cut.CutSim()
+    failures = 0
+    for index, batch in enumerate(BATCHES):
+        span = slice(index * cut.BATCH, (index + 1) * cut.BATCH)
+        expected = model.capture(loads[span], **batch, **sources[index])
+        mismatches = np.argwhere(expected != unloaded[span])
+        changed = (expected != loads[span]).mean()
+        print(f'batch {index}: {batch}, {changed:.3f} of cells changed by capture, '
+              f'{len(mismatches)} mismatching bits')
+        for pattern, chain, cell in mismatches[:10]:
+            print(f'  pattern {index * cut.BATCH + pattern} chain {chain} cell {cell}: '
+                  f'rtl {unloaded[span][pattern, chain, cell]} kyupy {expected[pattern, chain, cell]}')
+        failures += len(mismatches)
+    checked = patterns * cut.SCAN_CELLS
+    print(f'cut_check: {checked} unloaded bits compared, {failures} mismatches')
+    print('cut_check: PASS' if failures == 0 else 'cut_check: FAIL')
+    return 0 if failures == 0 else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())
