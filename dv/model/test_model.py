@@ -1,0 +1,449 @@
+#!/usr/bin/env python3
+import json
+import random
+import subprocess
+import sys
+import tempfile
+import time
+import traceback
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import wtn_gf as gf  # noqa: E402
+import wtn_model as wm  # noqa: E402
+
+SESSION_STEPS = 32 * 1025 * 150
+SLICE_LIMIT = 40200
+KEYON_LIMIT = 1290000
+
+checks = []
+notes = []
+
+
+def check(function):
+    checks.append(function)
+    return function
+
+
+def bitwise_crc32(data):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+# crc and records
+
+@check
+def crc_known_vectors():
+    assert zlib.crc32(b'123456789') == 0xCBF43926
+    assert bitwise_crc32(b'123456789') == 0xCBF43926
+    assert wm.crc32_words([]) == 0
+    assert wm.crc32_words([0x34333231, 0x38373635]) == bitwise_crc32(b'12345678')
+    rng = random.Random(5)
+    for _ in range(50):
+        words = [rng.getrandbits(32) for _ in range(rng.randint(1, 7))]
+        data = b''.join(word.to_bytes(4, 'little') for word in words)
+        assert wm.crc32_words(words) == bitwise_crc32(data)
+
+
+@check
+def otp_record_layout():
+    mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+    mask[[0, 31, 32, 159]] = 1
+    words = wm.record_set(0x0123456789ABCDEF, mask, 0xFEDCBA9876543210, [0x1111222233334444, 5])
+    assert [words[offset] for offset in range(8)][:7] == [
+        0x89ABCDEF, 0x01234567, 0x80000001, 0x00000001, 0, 0, 0x80000000]
+    assert words[7] == bitwise_crc32(b''.join(words[offset].to_bytes(4, 'little') for offset in range(7)))
+    assert words[8] == 0x76543210 and words[9] == 0xFEDCBA98
+    assert words[10] == bitwise_crc32(bytes.fromhex('10325476' '98badcfe'))
+    assert words[16] == 0x33334444 and words[17] == 0x11112222 and words[19] == 5 and words[20] == 0
+    assert max(words) < 256 and len(words) == 17
+
+    with tempfile.TemporaryDirectory() as folder:
+        path = Path(folder) / 'otp.hex'
+        wm.write_image(path, 0x400, {3: words})
+        image = {}
+        address = None
+        for line in path.read_text().split():
+            if line.startswith('@'):
+                address = int(line[1:], 16)
+            else:
+                image[address] = int(line, 16)
+                address += 1
+    start = 0x100 + 3 * wm.OTP_SET_WORDS
+    assert all(image[start + offset] == value for offset, value in words.items())
+    assert len(image) == len(words)
+
+
+# prpg
+
+@check
+def prpg_polynomial_primitive():
+    assert gf.PRPG_POLY.is_primitive()
+    matrix = gf.prpg_matrix()
+    identity = np.eye(64, dtype=np.uint8)
+    assert np.array_equal(gf.matrix_power(matrix, gf.ORDER), identity)
+    product = 1
+    for prime in gf.ORDER_PRIMES:
+        product *= prime
+        assert not np.array_equal(gf.matrix_power(matrix, gf.ORDER // prime), identity)
+    assert product == gf.ORDER
+
+
+@check
+def prpg_step_matches_matrix():
+    rng = random.Random(9)
+    matrix = gf.prpg_matrix()
+    for _ in range(4):
+        seed = rng.getrandbits(64) | 1
+        count = rng.randint(1, 3000)
+        state = seed
+        for _ in range(count):
+            state = wm.prpg_step(state)
+        bits = np.array([(seed >> bit) & 1 for bit in range(64)], dtype=np.int64)
+        after = (gf.matrix_power(matrix, count).astype(np.int64) @ bits) & 1
+        assert state == sum(int(value) << bit for bit, value in enumerate(after))
+
+
+@check
+def prpg_period_reduced():
+    # order of the step map on a state, from the factors of 2^64-1 by repeated squaring
+    matrix = gf.prpg_matrix()
+    seed = 0x8000_0000_0000_0001
+    bits = np.array([(seed >> bit) & 1 for bit in range(64)], dtype=np.int64)
+    assert np.array_equal((gf.matrix_power(matrix, gf.ORDER).astype(np.int64) @ bits) & 1, bits)
+    for prime in gf.ORDER_PRIMES:
+        assert not np.array_equal((gf.matrix_power(matrix, gf.ORDER // prime).astype(np.int64) @ bits) & 1, bits)
+
+
+@check
+def scan_in_stream_bits():
+    table = wm.tables()['prpg']
+    seed = 0xC0FF_EE12_3456_789A
+    stream = wm.scan_in_stream(seed, 300)
+    state = seed
+    for step in range(300):
+        for chain in (0, 1, 77, 159):
+            a, b, c = (int(stage) for stage in table[chain])
+            assert stream[step, chain] == ((state >> a) ^ (state >> b) ^ (state >> c)) & 1
+        state = wm.prpg_step(state)
+
+
+# misr
+
+@check
+def misr_linearity():
+    rng = np.random.default_rng(3)
+    first = rng.integers(0, 1 << 63, 500, dtype=np.int64).astype(np.uint64) * np.uint64(2) + np.uint64(1)
+    second = rng.integers(0, 1 << 63, 500, dtype=np.int64).astype(np.uint64)
+    a, _ = wm.misr_run(0, first)
+    b, _ = wm.misr_run(0, second)
+    c, _ = wm.misr_run(0, first ^ second)
+    assert c == a ^ b and a != b
+
+    start = 0x8000_0000_0000_0000
+    value = start
+    for word in first.tolist():
+        value = wm.misr_step(value, word)
+    assert wm.misr_run(start, first)[0] == value
+
+
+@check
+def misr_is_field_arithmetic():
+    # M' = x.M + D in GF(2)[x]/(x^64 + x^4 + x^3 + x + 1), the same modulus as the prpg
+    rng = np.random.default_rng(4)
+    words = rng.integers(0, 1 << 63, 200, dtype=np.int64).astype(np.uint64) * np.uint64(2)
+    field = gf.field()
+    x = gf.element(2)
+    total = field(0)
+    for word in words.tolist():
+        total = total * x + gf.element(word)
+    assert wm.misr_run(0, words)[0] == int(total)
+
+
+@check
+def compactor_matches_definition():
+    rng = np.random.default_rng(8)
+    table = wm.tables()['compactor']
+    unload = rng.integers(0, 2, (20, wm.CHAINS), dtype=np.uint8)
+    mask = rng.integers(0, 2, wm.CHAINS, dtype=np.uint8)
+    words = wm.compact(unload, mask)
+    for row in range(20):
+        expected = 0
+        for chain in range(wm.CHAINS):
+            if unload[row, chain] and not mask[chain]:
+                for bit in table[chain]:
+                    expected ^= 1 << int(bit)
+        assert int(words[row]) == expected
+
+
+# tables
+
+@check
+def table_sanity():
+    tables = wm.tables()
+    compactor = tables['compactor']
+    assert all(len(set(row.tolist())) == 3 for row in compactor)
+    assert len({tuple(sorted(row.tolist())) for row in compactor}) == wm.CHAINS
+    load = np.bincount(compactor.ravel(), minlength=64)
+    assert load.max() <= 8, f'{load.max()} chains on one MISR input'
+    for key in ('prpg', 'decompressor'):
+        assert all(len(set(row.tolist())) == 3 for row in tables[key])
+    package = wm.read_tables_pkg()
+    assert np.array_equal(package['PRPG_SHIFTER'], tables['prpg'])
+    assert np.array_equal(package['SPACE_COMPACTOR'], compactor)
+    assert np.array_equal(package['DEC_SHIFTER'], tables['decompressor'])
+    notes.append(f'compactor: largest MISR input fan-in {load.max()}, smallest {load.min()}')
+
+
+@check
+def discrete_log_known_exponents():
+    rng = random.Random(11)
+    exponents = [0, 1, 2, 63, 64, 12345, (1 << 40) + 7, gf.ORDER - 1, gf.ORDER // 3, gf.ORDER // 6700417]
+    exponents += [rng.randrange(gf.ORDER) for _ in range(6)]
+    values = [int(gf.element(2) ** exponent) for exponent in exponents]
+    assert gf.log_x(values) == [exponent % gf.ORDER for exponent in exponents]
+
+
+@check
+def phase_shifter_separation():
+    unit = np.zeros(64, dtype=np.uint8)
+    unit[0] = 1
+    for key in ('prpg', 'decompressor'):
+        table = wm.tables()[key]
+        phases = gf.shifter_phases(table)
+        for chain in range(wm.CHAINS):
+            functional = np.zeros(64, dtype=np.uint8)
+            for stage in table[chain]:
+                functional[stage] ^= 1
+            assert np.array_equal(gf.functional_after(phases[chain], unit), functional), (key, chain)
+        separation = gf.min_separation(phases)
+        notes.append(f'{key} shifter: smallest separation {separation:,} steps (required above {SESSION_STEPS:,})')
+        assert separation > SESSION_STEPS
+
+
+# predict and configuration
+
+@check
+def predict_budgets():
+    one = wm.Config(mode=wm.MODE_SLICE, pats=256, chain_len=150)
+    keyon = wm.Config(mode=wm.MODE_KEYON, slices=32, pats=256, chain_len=150)
+    assert one.capture.window() == 6
+    single = wm.predict(one)
+    session = wm.predict(keyon)
+    notes.append(f'PREDICT 256 x 150, one slice: {single:,} (limit {SLICE_LIMIT:,})')
+    notes.append(f'PREDICT 32 x 256 x 150 KEYON: {session:,} (limit {KEYON_LIMIT:,})')
+    assert single == 40121 and session == 1282911
+    assert single <= SLICE_LIMIT and session <= KEYON_LIMIT
+
+    # timeline: exit from the boundary after the last slice, E = x0 + 10 + reset_hold
+    for config in (one, keyon):
+        count = config.slices if config.mode == wm.MODE_KEYON else 1
+        load, last, _ = wm.slice_edges(config, count - 1)
+        assert load == wm.K_ENTER + (count - 1) * wm.slice_length(config)
+        assert last + wm.K_SLICE + wm.K_EXIT_FIXED + config.reset_hold == wm.predict(config)
+
+
+@check
+def configuration_checks():
+    good = wm.Config()
+    assert wm.config_errors(good) == []
+    assert wm.config_errors(wm.Config(mode=wm.MODE_KEYON, slices=32, pats=1024, chain_len=150)) == []
+    refused = [
+        wm.Config(mode=2),
+        wm.Config(mode=wm.MODE_KEYON, slices=0),
+        wm.Config(mode=wm.MODE_KEYON, slices=33),
+        wm.Config(pats=17),
+        wm.Config(pats=0),
+        wm.Config(pats=1040),
+        wm.Config(chain_len=0),
+        wm.Config(chain_len=151),
+        wm.Config(capture=wm.Capture((2, 0, 2, 2))),
+        wm.Config(capture=wm.Capture((2, 5, 2, 2))),
+        wm.Config(capture=wm.Capture((2, 2, 2, 2), 0xF)),
+        wm.Config(reset_hold=0),
+        wm.Config(qtimeout=0),
+        wm.Config(pready_timeout=0),
+        wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16, chain_len=1),
+        wm.Config(pats=16, chain_len=1, diag_enable=True),
+    ]
+    for config in refused:
+        assert wm.config_errors(config), config
+    # slice mode ignores SLICES, and one KEYON slice has no prefetch to fit
+    assert wm.config_errors(wm.Config(mode=wm.MODE_SLICE, slices=0)) == []
+    assert wm.config_errors(wm.Config(mode=wm.MODE_KEYON, slices=1, pats=16, chain_len=1)) == []
+
+    # budget edges: (retries+1) x 11 x (timeout+2) + 16 for a slice, x 3 for an interval
+    config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16, chain_len=20, otp_retries=0, pready_timeout=1)
+    assert wm.slice_length(config) == 17 * 20 + 16 * 6 + 4 and wm.record_budget(config) == 49
+    config.pready_timeout = 40
+    assert wm.record_budget(config) == 478 and wm.slice_length(config) < 478
+    assert wm.config_errors(config)
+    config = wm.Config(pats=16, chain_len=1, diag_enable=True, otp_retries=0, pready_timeout=1)
+    assert 16 * 7 >= wm.interval_budget(config) and wm.config_errors(config) == []
+
+
+@check
+def register_words():
+    config = wm.Config(mode=wm.MODE_KEYON, slices=32, pats=1024, chain_len=150, stop_on_fail=True,
+                       capture=wm.Capture((1, 2, 3, 4), 0b0101, True))
+    words = config.register_words()
+    assert words['cfg_session'] == (1 | 1 << 2 | 32 << 4 | 1024 << 10 | 150 << 24)
+    assert words['cfg_capture'] == (0x4321 | 0b0101 << 16 | 1 << 20)
+    assert wm.Config().register_words()['cfg_qch'] == (3 | 16 << 8 | 16 << 16)
+    assert wm.command_word(wm.OP_RUN_SLICE, 7) == 0x702
+
+
+@check
+def capture_schedule():
+    together = wm.Capture((1, 2, 3, 4))
+    assert together.schedule() == [(3,), (2, 3), (1, 2, 3), (0, 1, 2, 3)]
+    assert together.window() == 8
+    staggered = wm.Capture((2, 1, 4, 3), 0b0100, True)
+    assert staggered.schedule() == [(0,), (0,), (1,), (3,), (3,), (3,)]
+    assert staggered.window() == 10
+    import cut_kyupy
+    for capture in (together, staggered, wm.Capture((2, 2, 2, 2), 0b1010)):
+        assert capture.schedule() == cut_kyupy.pulse_schedule(capture.pulses, capture.group_mask, capture.stagger)
+
+
+# shift and unload bookkeeping with a transparent core
+
+class TransparentModel(wm.ResponseModel):
+    def _capture(self, loaded, capture):
+        return loaded.copy()
+
+
+@check
+def unload_order_full_length():
+    model = TransparentModel()
+    config = wm.Config(pats=16, chain_len=150)
+    mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+    seed = 0x1234_5678_9ABC_DEF1
+    result = model.run_session([(seed, mask)], config, keep_unload=True)[0]
+    stream = wm.scan_in_stream(seed, 17 * 150)
+    assert np.array_equal(result.unload, stream[:16 * 150])
+    assert result.signature == wm.misr_run(0, wm.compact(stream[:16 * 150], mask))[0]
+
+
+@check
+def unload_order_short_chain():
+    # with no capture effect the chains form one 150-cell shift register over the whole stream
+    model = TransparentModel()
+    for length in (1, 7, 149):
+        config = wm.Config(pats=16, chain_len=length)
+        mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+        before = np.random.default_rng(length).integers(0, 2, (wm.CHAINS, 150), dtype=np.uint8)
+        seed = 0xABCD_0000_0000_0001 + length
+        result = model.run_session([(seed, mask)], config, before=before, keep_unload=True)[0]
+        stream = wm.scan_in_stream(seed, 17 * length)
+        for step in range(16 * length):
+            shift = length + step
+            expected = stream[shift - 150] if shift >= 150 else before[:, 149 - shift]
+            assert np.array_equal(result.unload[step], expected), (length, step)
+        for cell in range(150):
+            shift = 17 * length - 1 - cell
+            expected = stream[shift] if shift >= 0 else before[:, cell - 17 * length]
+            assert np.array_equal(result.final_state[:, cell], expected), (length, cell)
+
+
+# kyupy
+
+@check
+def compiled_kyupy_matches_kyupy():
+    import cut_kyupy
+    import wtn_sim4
+    cut = cut_kyupy.CutSim(patterns=16)
+    logic = cut._sim(4)
+    rng = np.random.default_rng(21)
+    start = rng.integers(0, 256, logic.c.shape, dtype=np.uint8)
+    outputs = logic.c_locs[logic.ops[:, 1]]
+    logic.c[...] = start
+    logic.c_prop()
+    expected = logic.c[outputs].copy()
+    logic.c[...] = start
+    wtn_sim4.prop4(logic.ops, logic.c_locs, logic.c)
+    assert np.array_equal(logic.c[outputs], expected)
+
+
+@check
+def four_valued_covers_two_valued():
+    import cut_kyupy
+    import wtn_sim4
+    rng = np.random.default_rng(22)
+    state = rng.integers(0, 2, (8, wm.CHAINS, 150), dtype=np.uint8)
+    four = wtn_sim4.fast_cut(8).capture(state, (2, 3, 1, 2), 0, False, probe=None)
+    two = cut_kyupy.CutSim(patterns=8).capture(state, (2, 3, 1, 2), 0, False, probe=rng.integers(0, 1 << 16))
+    known = four != cut_kyupy.X
+    assert np.array_equal(four[known], two[known])
+    unknown_chains = sorted(set(np.nonzero(~known)[1].tolist()))
+    assert set(unknown_chains) <= set(cut_kyupy.X_CHAINS), unknown_chains
+    notes.append(f'four-valued capture: X only in chains {unknown_chains}')
+
+
+@check
+def unmasked_x_chain_is_refused():
+    model = wm.ResponseModel(batch=16)
+    mask = np.ones(wm.CHAINS, dtype=np.uint8)
+    mask[model.x_chains()[0]] = 0
+    try:
+        model.run_session([(0x55, mask)], wm.Config(pats=16, chain_len=150))
+    except wm.XError:
+        return
+    raise AssertionError('X on an unmasked chain was not reported')
+
+
+@check
+def gen_case_small():
+    case = {'name': 'small', 'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 32, 'chain_len': 150,
+            'seed': 3, 'bad_golden': [1]}
+    with tempfile.TemporaryDirectory() as folder:
+        path = Path(folder) / 'small.json'
+        path.write_text(json.dumps(case))
+        run = subprocess.run([sys.executable, str(HERE / 'gen_case.py'), str(path), folder],
+                             capture_output=True, text=True)
+        assert run.returncode == 0, run.stderr
+        expect = [line.split() for line in (Path(folder) / 'expect.txt').read_text().splitlines()]
+        model = [line.split() for line in (Path(folder) / 'model.txt').read_text().splitlines()]
+    assert all(len(fields) == 3 for fields in expect + model)
+    items = {(key, int(index, 16)): int(value, 16) for key, index, value in expect + model}
+    config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=32)
+    assert items[('predict', 2)] == wm.predict(config) == items[('final_predict', 0)]
+    assert items[('reg', 0x004)] == config.register_words()['cfg_session']
+    assert items[('pass', 0)] == 0 and items[('fail_map', 0)] == 2 and items[('fault_det', 0)] == 1
+    assert items[('match', 0)] == 1 and items[('match', 1)] == 0
+    assert items[('golden', 1)] == items[('signature', 1)] ^ 1
+    assert items[('interval', 0x001)] == items[('signature', 0)]
+    assert items[('load_edge', 1)] == wm.K_ENTER + wm.slice_length(config)
+
+
+def main():
+    passed = 0
+    failed = 0
+    for function in checks:
+        start = time.time()
+        try:
+            function()
+        except Exception:
+            failed += 1
+            print(f'FAIL {function.__name__}')
+            traceback.print_exc()
+        else:
+            passed += 1
+            print(f'PASS {function.__name__} ({time.time() - start:.1f} s)')
+    for note in notes:
+        print(f'note: {note}')
+    print(f'{passed} passed, {failed} failed')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
