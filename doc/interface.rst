@@ -412,6 +412,13 @@ the three stages of row i of the PRPG phase shifter table. The smallest distance
 between the phases of two chains is above the 4,920,000 PRPG steps of the
 longest session that RUN accepts.
 
+CHAIN_LEN must be at least the length of the domain's longest chain. Window 0
+then replaces the whole scan state, and a slice's signature depends only on its
+seed, mask and configuration, whether it runs in KEYON, alone, after an abort or
+as a diagnostic rerun. With a shorter CHAIN_LEN the chain tails keep data from
+before the slice, so the signature depends on what ran before it, and a
+diagnostic rerun compares against goldens of another context.
+
 The slice load primes the scan-in stage from the new seed, so the first bit
 that enters each chain in a slice belongs to that slice. Counting the shifts of
 a slice from j = 0 across all its windows, shift j puts PS_i(S_j) into chain i,

@@ -200,7 +200,7 @@ module wtn_acc_regs
   // writes
   always_comb begin
     session_value = cfg_session_t'(access_wdata);
-    session_value.reserved_27_25 = '0;
+    session_value.reserved_23_21 = '0;
     session_value.reserved_3 = 1'b0;
     qch_value = cfg_qch_t'(access_wdata);
     qch_value.reserved_30_24 = '0;

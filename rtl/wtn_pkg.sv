@@ -91,7 +91,7 @@ package wtn_pkg;
 
   typedef struct packed {
     logic [LEN_W-1:0] chain_len;
-    logic [2:0] reserved_27_25;
+    logic [2:0] reserved_23_21;
     logic [PATS_W-1:0] pats;
     logic [SLICES_W-1:0] slices;
     logic reserved_3;
@@ -133,7 +133,7 @@ package wtn_pkg;
 
   localparam cfg_session_t CFG_SESSION_RESET = '{
       chain_len: 8'd150,
-      reserved_27_25: '0,
+      reserved_23_21: '0,
       pats: 11'd256,
       slices: 6'd1,
       reserved_3: 1'b0,

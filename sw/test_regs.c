@@ -147,5 +147,6 @@ int main(int argc, char **argv)
 
     printf("test_regs: %u dump lines, %zu header values, %u failures\n", lines,
            (size_t)HEADER_VALUES, failures);
+    printf("%d passed, %d failed\n", failures == 0, failures != 0);
     return failures == 0 ? 0 : 1;
 }
