@@ -87,6 +87,7 @@ module wtn_acc_regs
   logic read_only;
   logic config_reg;
   logic strobe_full;
+  logic config_locked;
   logic refused;
   logic cmd_request;
   logic write_commit;
@@ -150,8 +151,9 @@ module wtn_acc_regs
   assign strobe_full = &access_strb;
 
   // the capture buffer window is refused while a session owns the buffer
+  assign config_locked = ctrl.status.busy || ctrl.status.diag_pending;
   assign refused = (reg_sel == REG_NONE)
-      || (access_write && (!strobe_full || read_only || (config_reg && (ctrl.status.busy || ctrl.status.diag_pending))))
+      || (access_write && (!strobe_full || read_only || (config_reg && config_locked)))
       || (!access_write && reg_sel == REG_DIAG_DATA && ctrl.status.busy);
 
   // command handshake, held for as long as the access waits

@@ -107,6 +107,7 @@ def main():
     checked = patterns * cut.SCAN_CELLS
     print(f'cut_check: {checked} unloaded bits compared, {failures} mismatches')
     print('cut_check: PASS' if failures == 0 else 'cut_check: FAIL')
+    print(f'{int(failures == 0)} passed, {int(failures != 0)} failed')
     return 0 if failures == 0 else 1
 
 

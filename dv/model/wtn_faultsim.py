@@ -1,0 +1,674 @@
+import argparse
+import json
+import re
+import sys
+import time
+from collections import Counter
+from pathlib import Path
+
+import numba
+import numpy as np
+
+import cut_kyupy
+import gen_case
+import wtn_model as wm
+
+ROOT = Path(__file__).resolve().parents[2]
+SESSION_CASE = ROOT / 'dv' / 'tests' / 'cases' / 'keyon_32.json'
+
+OP_AND, OP_NAND, OP_OR, OP_NOR, OP_XOR, OP_XNOR, OP_NOT, OP_BUF, OP_MUX = range(9)
+OPS = {'AND2': OP_AND, 'NAND2': OP_NAND, 'OR2': OP_OR, 'NOR2': OP_NOR, 'XOR2': OP_XOR,
+       'XNOR2': OP_XNOR, 'INV1': OP_NOT, 'BUF1': OP_BUF, 'MUX21': OP_MUX}
+
+# input values of the capture netlist during an LBIST capture
+PORTS_HIGH = ('dom_iso_en', 'dom_mem_bypass', 'dom_hold_en')
+
+STUCK_AT = 0
+TRANSITION = 1
+MODEL_NAMES = {STUCK_AT: 'stuck-at', TRANSITION: 'transition'}
+
+# coverage targets of the specification, in percent, and the session length they hold at
+TARGETS = {STUCK_AT: 95.0, TRANSITION: 85.0}
+TARGET_PATTERNS = 8192
+
+WORD = 64
+ALL_ONES = np.uint64(0xFFFFFFFFFFFFFFFF)
+
+
+def _source(line):
+    node = line.driver
+    while node.kind == '__fork__':
+        line = node.ins[0]
+        node = line.driver
+    if line.driver_pin != 0:
+        raise ValueError(f'{node.name} drives from output pin {line.driver_pin}')
+    return node
+
+
+def _region(name):
+    match = re.match(r'u_top\.g_cell_reg\[(\d+)\]', name)
+    if match:
+        return f'cell {int(match.group(1)):2d}'
+    match = re.match(r'u_top\.u_(\w+?)\.', name)
+    return match.group(1) if match else 'other'
+
+
+class Graph:
+    """Combinational graph between the scan cells of the capture netlist, one net per driving cell."""
+
+    def __init__(self, netlist=cut_kyupy.NETLIST, unobserved='chains'):
+        circuit, cell_flops = cut_kyupy.load_circuit(netlist)
+        self.circuit = circuit
+        scan_index = {name: index for index, name in enumerate(cell_flops)}
+
+        inputs = [node for node in circuit.io_nodes if node.kind == 'input']
+        outputs = [node for node in circuit.io_nodes if node.kind == 'output']
+        self.flop_nodes = [node for node in circuit.nodes if node.kind == 'DFF']
+        self.gate_nodes = []
+        for node in circuit.topological_order():
+            if node.kind in OPS:
+                self.gate_nodes.append(node)
+            elif node.kind not in ('__fork__', 'input', 'output', 'DFF'):
+                raise ValueError(f'no model for cell {node.name} of kind {node.kind}')
+
+        # nets: 0 is a constant zero for unused gate pins, then inputs, flops and gates
+        self.net_of = {}
+        self.net_names = ['zero']
+        self.net_driver = [None]
+        for node in inputs + self.flop_nodes + self.gate_nodes:
+            self.net_of[node] = len(self.net_names)
+            self.net_names.append(node.outs[0].reader.name if node.outs and node.outs[0] else node.name)
+            self.net_driver.append(node)
+        nets = len(self.net_names)
+        self.input_nets = {node.name: self.net_of[node] for node in inputs}
+        self.first_flop_net = 1 + len(inputs)
+        self.first_gate_net = self.first_flop_net + len(self.flop_nodes)
+
+        gates = len(self.gate_nodes)
+        self.gate_op = np.array([OPS[node.kind] for node in self.gate_nodes], dtype=np.int64)
+        self.gate_in = np.zeros((gates, 3), dtype=np.int64)
+        self.gate_out = np.array([self.net_of[node] for node in self.gate_nodes], dtype=np.int64)
+        net_level = np.zeros(nets, dtype=np.int64)
+        self.gate_level = np.zeros(gates, dtype=np.int64)
+        for index, node in enumerate(self.gate_nodes):
+            for pin, line in enumerate(node.ins):
+                self.gate_in[index, pin] = self.net_of[_source(line)]
+            level = 1 + net_level[self.gate_in[index, :len(node.ins)]].max()
+            self.gate_level[index] = level
+            net_level[self.gate_out[index]] = level
+        self.levels = int(self.gate_level.max()) + 1
+
+        flops = len(self.flop_nodes)
+        self.flop_d = np.array([self.net_of[_source(node.ins[0])] for node in self.flop_nodes], dtype=np.int64)
+        self.flop_q = np.array([self.net_of[node] for node in self.flop_nodes], dtype=np.int64)
+        self.flop_scan = np.array([scan_index.get(node.name, -1) for node in self.flop_nodes], dtype=np.int64)
+        if sorted(self.flop_scan[self.flop_scan >= 0].tolist()) != list(range(cut_kyupy.SCAN_CELLS)):
+            raise ValueError('scan cells do not map one to one onto flops')
+
+        # a session masks the whole of every chain with uncontrolled capture cells in the MISR
+        chains = np.where(self.flop_scan >= 0, self.flop_scan // cut_kyupy.CHAIN_LENGTH, -1)
+        if unobserved == 'chains':
+            hidden = np.isin(chains, cut_kyupy.X_CHAINS)
+        elif unobserved == 'cells':
+            cells = [chain * cut_kyupy.CHAIN_LENGTH + cell for chain, cell in cut_kyupy.X_CELLS]
+            hidden = np.isin(self.flop_scan, cells)
+        else:
+            raise ValueError(f'unobserved {unobserved}')
+        self.flop_observed = ((self.flop_scan >= 0) & ~hidden).astype(np.uint8)
+
+        # readers of every net: gates as 0..gates-1, flop data pins as gates+flop
+        readers = [[] for _ in range(nets)]
+        self.port_readers = np.zeros(nets, dtype=np.int64)
+        for index, node in enumerate(self.gate_nodes):
+            for pin in range(len(node.ins)):
+                readers[self.gate_in[index, pin]].append((index, pin))
+        for index in range(flops):
+            readers[self.flop_d[index]].append((gates + index, 0))
+        for node in outputs:
+            self.port_readers[self.net_of[_source(node.ins[0])]] += 1
+        self.fan_start = np.zeros(nets + 1, dtype=np.int64)
+        self.fan_start[1:] = np.cumsum([len(entry) for entry in readers])
+        flat = [pair for entry in readers for pair in entry]
+        self.fan_reader = np.array([reader for reader, _ in flat], dtype=np.int64)
+        self.fan_pin = np.array([pin for _, pin in flat], dtype=np.int64)
+        self.readers = readers
+
+        self.net_region = self._regions()
+
+    def _regions(self):
+        # a gate belongs to the region of the first flop that it feeds
+        regions = [''] * len(self.net_names)
+        for index, node in enumerate(self.flop_nodes):
+            regions[self.flop_q[index]] = _region(node.name)
+        gates = len(self.gate_nodes)
+        for index in range(gates - 1, -1, -1):
+            net = self.gate_out[index]
+            entry = self.readers[net]
+            if not entry:
+                regions[net] = 'output'
+                continue
+            reader = entry[0][0]
+            regions[net] = (_region(self.flop_nodes[reader - gates].name) if reader >= gates
+                            else regions[self.gate_out[reader]])
+        return regions
+
+    def excluded_faults(self):
+        """Faults on the input ports, which hold constant values in the capture netlist."""
+        count = 0
+        for net in range(1, self.first_flop_net):
+            entry = self.readers[net]
+            count += len(entry) + 1 if len(entry) + self.port_readers[net] > 1 else 1
+        return 2 * count
+
+    def faults(self):
+        """Fault sites (net, reader, pin): stems with reader -1, then fan-out branches."""
+        sites = [(net, -1, -1) for net in range(self.first_flop_net, len(self.net_names))]
+        for net in range(self.first_flop_net, len(self.net_names)):
+            entry = self.readers[net]
+            if len(entry) + self.port_readers[net] > 1:
+                sites.extend((net, reader, pin) for reader, pin in entry)
+        sites = np.array(sites, dtype=np.int64)
+        return np.repeat(sites, 2, axis=0), np.tile(np.array([0, 1], dtype=np.int64), len(sites))
+
+    def site_line(self, net, reader, pin):
+        """kyupy line index of a fault site, for the cross-check against kyupy's own injection."""
+        if reader < 0:
+            outs = self.net_driver[net].outs
+            return outs[0].index if outs and outs[0] is not None else None
+        gates = len(self.gate_nodes)
+        node = self.gate_nodes[reader] if reader < gates else self.flop_nodes[reader - gates]
+        return node.ins[pin].index
+
+
+# fault-free simulation
+
+@numba.njit(inline='always')
+def _eval(op, a, b, s):
+    if op == OP_AND:
+        return a & b
+    if op == OP_NAND:
+        return ~(a & b)
+    if op == OP_OR:
+        return a | b
+    if op == OP_NOR:
+        return ~(a | b)
+    if op == OP_XOR:
+        return a ^ b
+    if op == OP_XNOR:
+        return ~(a ^ b)
+    if op == OP_NOT:
+        return ~a
+    if op == OP_BUF:
+        return a
+    return (a & ~s) | (b & s)
+
+
+@numba.njit(cache=True)
+def _good_frame(gate_op, gate_in, gate_out, values):
+    for word in range(values.shape[0]):
+        row = values[word]
+        for gate in range(gate_op.shape[0]):
+            row[gate_out[gate]] = _eval(gate_op[gate], row[gate_in[gate, 0]], row[gate_in[gate, 1]],
+                                        row[gate_in[gate, 2]])
+
+
+def pack_patterns(states):
+    """Loaded states [patterns, CHAINS, CHAIN_LENGTH] to scan cell words [words, SCAN_CELLS]."""
+    patterns = states.shape[0]
+    bits = states.reshape(patterns, cut_kyupy.SCAN_CELLS)
+    words = -(-patterns // WORD)
+    padded = np.zeros((words * WORD, cut_kyupy.SCAN_CELLS), dtype=np.uint8)
+    padded[:patterns] = bits
+    packed = np.packbits(padded.reshape(words, WORD, -1), axis=1, bitorder='little')
+    return np.ascontiguousarray(packed.transpose(0, 2, 1)).view('<u8')[..., 0]
+
+
+class GoodMachine:
+    """Values of every net in the launch frame and the capture frame, 64 patterns per word."""
+
+    def __init__(self, graph, cell_words, patterns):
+        words = cell_words.shape[0]
+        nets = len(graph.net_names)
+        self.patterns = patterns
+        self.valid = np.full(words, ALL_ONES, dtype=np.uint64)
+        if patterns % WORD:
+            self.valid[-1] = np.uint64((1 << (patterns % WORD)) - 1)
+
+        self.frame1 = np.zeros((words, nets), dtype=np.uint64)
+        for name in PORTS_HIGH:
+            self.frame1[:, graph.input_nets[name]] = ALL_ONES
+        scan = graph.flop_scan >= 0
+        self.frame1[:, graph.flop_q[scan]] = cell_words[:, graph.flop_scan[scan]]
+        _good_frame(graph.gate_op, graph.gate_in, graph.gate_out, self.frame1)
+
+        # every group pulses twice, so every flop, the unscanned ones too, takes its data pin
+        self.frame2 = self.frame1.copy()
+        self.frame2[:, graph.flop_q] = self.frame1[:, graph.flop_d]
+        _good_frame(graph.gate_op, graph.gate_in, graph.gate_out, self.frame2)
+
+    def captured(self, graph):
+        """Scan cell values after the second pulse as [patterns, SCAN_CELLS]."""
+        scan = np.nonzero(graph.flop_scan >= 0)[0]
+        words = np.ascontiguousarray(self.frame2[:, graph.flop_d[scan]])
+        bits = np.unpackbits(words.view(np.uint8).reshape(words.shape[0], len(scan), 8), axis=2,
+                             bitorder='little')
+        bits = bits.transpose(0, 2, 1).reshape(-1, len(scan))[:self.patterns]
+        out = np.zeros((self.patterns, cut_kyupy.SCAN_CELLS), dtype=np.uint8)
+        out[:, graph.flop_scan[scan]] = bits
+        return out
+
+
+# fault simulation
+
+@numba.njit(inline='always')
+def _lowest_bit(value):
+    index = 0
+    while (value & np.uint64(1)) == 0:
+        value >>= np.uint64(1)
+        index += 1
+    return index
+
+
+@numba.njit(inline='always')
+def _fan_out(net, reader, pin, gates, epoch, net_val, good, fan_start, fan_reader, fan_pin,
+             gate_level, gate_mark, bucket, bucket_size, out_flop, out_diff, outs):
+    for entry in range(fan_start[net], fan_start[net + 1]):
+        target = fan_reader[entry]
+        if target == reader and fan_pin[entry] == pin:
+            continue
+        if target < gates:
+            if gate_mark[target] != epoch:
+                gate_mark[target] = epoch
+                level = gate_level[target]
+                bucket[level, bucket_size[level]] = target
+                bucket_size[level] += 1
+        else:
+            out_flop[outs] = target - gates
+            out_diff[outs] = net_val[net] ^ good[net]
+            outs += 1
+    return outs
+
+
+@numba.njit(inline='always')
+def _frame(epoch, good, net, reader, pin, site_value, carry_flop, carry_diff, carries,
+           gate_op, gate_in, gate_out, gate_level, fan_start, fan_reader, fan_pin, flop_q,
+           net_mark, net_val, gate_mark, bucket, bucket_size, out_flop, out_diff):
+    """One capture frame with the fault at (net, reader, pin) and flop output differences
+    carried in from the previous frame; returns the count of differing flop data pins."""
+    gates = gate_op.shape[0]
+    outs = 0
+
+    # state differences from the launch frame
+    for index in range(carries):
+        q = flop_q[carry_flop[index]]
+        if reader < 0 and q == net:
+            continue
+        net_val[q] = good[q] ^ carry_diff[index]
+        net_mark[q] = epoch
+        outs = _fan_out(q, reader, pin, gates, epoch, net_val, good, fan_start, fan_reader, fan_pin,
+                        gate_level, gate_mark, bucket, bucket_size, out_flop, out_diff, outs)
+
+    # fault site
+    if reader < 0:
+        if site_value != good[net]:
+            net_val[net] = site_value
+            net_mark[net] = epoch
+            outs = _fan_out(net, reader, pin, gates, epoch, net_val, good, fan_start, fan_reader,
+                            fan_pin, gate_level, gate_mark, bucket, bucket_size, out_flop, out_diff, outs)
+    elif reader < gates:
+        if gate_mark[reader] != epoch:
+            gate_mark[reader] = epoch
+            level = gate_level[reader]
+            bucket[level, bucket_size[level]] = reader
+            bucket_size[level] += 1
+    elif site_value != good[net]:
+        out_flop[outs] = reader - gates
+        out_diff[outs] = site_value ^ good[net]
+        outs += 1
+
+    # levelized event propagation
+    for level in range(1, bucket.shape[0]):
+        index = 0
+        while index < bucket_size[level]:
+            gate = bucket[level, index]
+            index += 1
+            output = gate_out[gate]
+            if reader < 0 and output == net:
+                continue
+            a = gate_in[gate, 0]
+            b = gate_in[gate, 1]
+            s = gate_in[gate, 2]
+            value_a = net_val[a] if net_mark[a] == epoch else good[a]
+            value_b = net_val[b] if net_mark[b] == epoch else good[b]
+            value_s = net_val[s] if net_mark[s] == epoch else good[s]
+            if gate == reader:
+                if pin == 0:
+                    value_a = site_value
+                elif pin == 1:
+                    value_b = site_value
+                else:
+                    value_s = site_value
+            value = _eval(gate_op[gate], value_a, value_b, value_s)
+            if value != good[output]:
+                net_val[output] = value
+                net_mark[output] = epoch
+                outs = _fan_out(output, reader, pin, gates, epoch, net_val, good, fan_start, fan_reader,
+                                fan_pin, gate_level, gate_mark, bucket, bucket_size, out_flop, out_diff, outs)
+        bucket_size[level] = 0
+    return outs
+
+
+@numba.njit(cache=True)
+def _simulate(model, fault_net, fault_reader, fault_pin, fault_value, words, valid,
+              gate_op, gate_in, gate_out, gate_level, bucket_width, fan_start, fan_reader, fan_pin,
+              flop_q, flop_observed, frame1, frame2, first):
+    nets = frame1.shape[1]
+    gates = gate_op.shape[0]
+    flops = flop_q.shape[0]
+    levels = gate_level.max() + 1
+    net_mark = np.zeros(nets, dtype=np.int64)
+    net_val = np.zeros(nets, dtype=np.uint64)
+    gate_mark = np.zeros(gates, dtype=np.int64)
+    bucket = np.zeros((levels, bucket_width), dtype=np.int64)
+    bucket_size = np.zeros(levels, dtype=np.int64)
+    launch_flop = np.zeros(flops, dtype=np.int64)
+    launch_diff = np.zeros(flops, dtype=np.uint64)
+    capture_flop = np.zeros(flops, dtype=np.int64)
+    capture_diff = np.zeros(flops, dtype=np.uint64)
+    epoch = 0
+    for fault in range(fault_net.shape[0]):
+        first[fault] = -1
+        net = fault_net[fault]
+        reader = fault_reader[fault]
+        pin = fault_pin[fault]
+        stuck = ALL_ONES if fault_value[fault] else np.uint64(0)
+        for word in range(words):
+            launch = frame1[word]
+            capture = frame2[word]
+            carries = 0
+            if model == STUCK_AT:
+                site_value = stuck
+                epoch += 1
+                carries = _frame(epoch, launch, net, reader, pin, site_value, capture_flop, capture_diff, 0,
+                                 gate_op, gate_in, gate_out, gate_level, fan_start, fan_reader, fan_pin,
+                                 flop_q, net_mark, net_val, gate_mark, bucket, bucket_size,
+                                 launch_flop, launch_diff)
+                if carries == 0 and stuck == capture[net]:
+                    continue
+            else:
+                # slow node: it keeps the launch-frame value where the good machine changes it
+                active = ~(launch[net] ^ stuck) & (capture[net] ^ stuck) & valid[word]
+                if active == 0:
+                    continue
+                site_value = capture[net] ^ active
+            epoch += 1
+            outs = _frame(epoch, capture, net, reader, pin, site_value, launch_flop, launch_diff, carries,
+                          gate_op, gate_in, gate_out, gate_level, fan_start, fan_reader, fan_pin,
+                          flop_q, net_mark, net_val, gate_mark, bucket, bucket_size,
+                          capture_flop, capture_diff)
+            detected = np.uint64(0)
+            for index in range(outs):
+                if flop_observed[capture_flop[index]]:
+                    detected |= capture_diff[index]
+            detected &= valid[word]
+            if detected != 0:
+                first[fault] = word * WORD + _lowest_bit(detected)
+                break
+
+
+def simulate(graph, machine, model, sites, values, words=None):
+    """First detecting pattern of every fault, -1 where undetected."""
+    words = machine.frame1.shape[0] if words is None else words
+    first = np.zeros(len(sites), dtype=np.int64)
+    width = int(np.bincount(graph.gate_level).max())
+    _simulate(model, sites[:, 0].copy(), sites[:, 1].copy(), sites[:, 2].copy(), values, words, machine.valid,
+              graph.gate_op, graph.gate_in, graph.gate_out, graph.gate_level, width,
+              graph.fan_start, graph.fan_reader, graph.fan_pin, graph.flop_q, graph.flop_observed,
+              machine.frame1, machine.frame2, first)
+    return first
+
+
+# patterns
+
+def session_patterns(case_path=SESSION_CASE, slices=None):
+    """Loaded scan states of every pattern of a key-on session, slice by slice."""
+    case, config = gen_case.load_case(case_path)
+    if config.chain_len != wm.MAX_CHAIN_LEN:
+        raise ValueError('the fault simulation assumes fully reloaded chains')
+    seeds = gen_case.slice_seeds(case)
+    count = config.slices if slices is None else slices
+    model = wm.ResponseModel()
+    states = []
+    for index in range(count):
+        stream = wm.scan_in_stream(seeds[index], (config.pats + 1) * config.chain_len)
+        states.append(model.loaded_states(stream, config.pats, config.chain_len))
+    return np.concatenate(states), config, seeds[:count]
+
+
+# cross-checks
+
+def check_good_machine(graph, states, patterns=cut_kyupy.BATCH):
+    """Compares the fault-free capture with CutSim; returns (mismatching bits, X cells outside masked chains)."""
+    import wtn_sim4
+    batch = np.ascontiguousarray(states[:patterns])
+    machine = GoodMachine(graph, pack_patterns(batch), patterns)
+    mine = machine.captured(graph).reshape(patterns, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH)
+
+    two_valued = cut_kyupy.CutSim(patterns=patterns).capture(batch, (2, 2, 2, 2), probe=0)
+    mismatches = int((two_valued != mine).sum())
+
+    # probes and unscanned flops unknown
+    four_valued = wtn_sim4.fast_cut(patterns).capture(batch, (2, 2, 2, 2), probe=None)
+    masked = np.isin(np.arange(cut_kyupy.CHAINS), cut_kyupy.X_CHAINS)
+    unknown = four_valued == cut_kyupy.X
+    x_cells = int(unknown[:, ~masked].sum())
+    mismatches += int(((four_valued != mine) & ~unknown)[:, ~masked].sum())
+    return mismatches, x_cells
+
+
+class KyupyInjection:
+    """First detecting pattern of single faults by kyupy's own two-valued simulator, which injects
+    a fault on one line of its full-circuit propagation."""
+
+    def __init__(self, graph, states):
+        from kyupy.logic_sim import LogicSim
+        self.graph = graph
+        self.patterns = states.shape[0]
+        self.cut = cut_kyupy.CutSim(patterns=self.patterns)
+        self.sim = LogicSim(graph.circuit, sims=self.patterns, m=2)
+        self.nbytes = self.sim.c.shape[-1]
+        self.sim.s[0, :, 0, :] = 0
+        for name in PORTS_HIGH:
+            self.sim.s[0, self.cut.port_s_locs[name], 0, :] = 255
+        self.cells = np.packbits(states.reshape(self.patterns, -1).T, axis=-1, bitorder='little')
+        self.other = np.zeros((len(self.cut.other_s_locs), self.nbytes), dtype=np.uint8)
+        self.observed = np.zeros(cut_kyupy.SCAN_CELLS, dtype=bool)
+        self.observed[graph.flop_scan[graph.flop_observed == 1]] = True
+
+        self.launched = self._frame(self.cells, self.other)
+        self.launch_c = self.sim.c.copy()
+        self.good = self._frame(*self.launched)[0]
+        self.capture_c = self.sim.c.copy()
+
+    def _frame(self, cells, other, **fault):
+        sim = self.sim
+        sim.s[0, self.cut.cell_s_locs, 0] = cells
+        sim.s[0, self.cut.other_s_locs, 0] = other
+        sim.s_to_c()
+        sim.c_prop(**fault)
+        sim.c_to_s()
+        return sim.s[1, self.cut.cell_s_locs, 0].copy(), sim.s[1, self.cut.other_s_locs, 0].copy()
+
+    def first_detection(self, model, site, value):
+        line = self.graph.site_line(*site)
+        if model == STUCK_AT:
+            fault = dict(fault_line=line, fault_mask=np.full(self.nbytes, 255, dtype=np.uint8),
+                         fault_model=int(value))
+            bad = self._frame(*self._frame(self.cells, self.other, **fault), **fault)[0]
+        else:
+            location = self.sim.c_locs[line]
+            stuck = np.uint8(255 if value else 0)
+            active = ~(self.launch_c[location, 0] ^ stuck) & (self.capture_c[location, 0] ^ stuck)
+            bad = self._frame(*self.launched, fault_line=line, fault_mask=active, fault_model=2)[0]
+        diff = np.unpackbits((self.good ^ bad)[self.observed], axis=-1, bitorder='little')
+        hits = np.nonzero(diff[:, :self.patterns].any(axis=0))[0]
+        return int(hits[0]) if len(hits) else -1
+
+
+def check_injection(graph, states, sites, values, count, seed):
+    """Runs a fault sample through kyupy and through this simulator on one batch. Half of the
+    sample is drawn from the faults that this simulator leaves undetected in the batch."""
+    patterns = cut_kyupy.BATCH
+    batch = np.ascontiguousarray(states[:patterns])
+    machine = GoodMachine(graph, pack_patterns(batch), patterns)
+    reference = KyupyInjection(graph, batch)
+    rng = np.random.default_rng(seed)
+
+    # flop outputs without readers have no line in kyupy and cannot be detected
+    has_line = np.array([graph.site_line(*site) is not None for site in sites])
+    disagreements = []
+    detected = 0
+    checked = 0
+    for model in (STUCK_AT, TRANSITION):
+        everything = simulate(graph, machine, model, sites, values)
+        missed = np.nonzero((everything < 0) & has_line)[0]
+        pick = np.concatenate([rng.choice(np.nonzero(has_line)[0], size=count - count // 2, replace=False),
+                               rng.choice(missed, size=min(count // 2, len(missed)), replace=False)])
+        for fault in pick:
+            theirs = reference.first_detection(model, tuple(sites[fault]), values[fault])
+            checked += 1
+            detected += theirs >= 0
+            if theirs != everything[fault]:
+                disagreements.append((MODEL_NAMES[model], describe(graph, sites[fault], values[fault]),
+                                      int(everything[fault]), theirs))
+    return disagreements, detected, checked
+
+
+# reporting
+
+def describe(graph, site, value):
+    net, reader, pin = (int(item) for item in site)
+    name = graph.net_names[net]
+    if reader < 0:
+        return f'{name} stem /{value}'
+    gates = len(graph.gate_nodes)
+    node = graph.gate_nodes[reader] if reader < gates else graph.flop_nodes[reader - gates]
+    return f'{name} -> {node.name} pin {pin} /{value}'
+
+
+def coverage(first, patterns):
+    return 100.0 * np.count_nonzero((first >= 0) & (first < patterns)) / len(first)
+
+
+def _interval(hits, total, z=1.96):
+    # Wilson score interval
+    share = hits / total
+    centre = (share + z * z / (2 * total)) / (1 + z * z / total)
+    half = z * np.sqrt(share * (1 - share) / total + z * z / (4 * total * total)) / (1 + z * z / total)
+    return 100 * (centre - half), 100 * (centre + half)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--case', default=str(SESSION_CASE))
+    parser.add_argument('--slices', type=int, default=None)
+    parser.add_argument('--sample', type=int, default=0, help='random fault sample size, 0 for every fault')
+    parser.add_argument('--unobserved', choices=('chains', 'cells'), default='chains',
+                        help='mask the whole X chains, as a session does, or only their uncontrolled cells')
+    parser.add_argument('--check-faults', type=int, default=100, help='kyupy injection sample per model')
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--report', default='build/faultcov/faultcov.json')
+    args = parser.parse_args()
+    start = time.time()
+    passed = 0
+    failed = 0
+
+    def check(ok, text):
+        nonlocal passed, failed
+        passed += bool(ok)
+        failed += not ok
+        print(f'{"PASS" if ok else "FAIL"}: {text}')
+
+    graph = Graph(unobserved=args.unobserved)
+    sites, values = graph.faults()
+    stems = int(np.count_nonzero(sites[:, 1] < 0))
+    print(f'netlist: {len(graph.gate_nodes)} gates, {len(graph.flop_nodes)} flops, '
+          f'{int(graph.flop_observed.sum())} observed, {graph.levels - 1} levels')
+    hidden = 'every cell' if args.unobserved == 'chains' else 'the uncontrolled cells'
+    print(f'unobserved: {hidden} of chains {", ".join(map(str, cut_kyupy.X_CHAINS))} and the unscanned flops')
+    print(f'faults per model: {len(sites)} ({stems} on stems, {len(sites) - stems} on fan-out branches), '
+          f'uncollapsed, {graph.excluded_faults()} on input ports excluded')
+    if args.sample:
+        rng = np.random.default_rng(args.seed)
+        pick = np.sort(rng.choice(len(sites), size=args.sample, replace=False))
+        sites, values = sites[pick], values[pick]
+        print(f'random sample of {args.sample} faults, seed {args.seed}')
+
+    states, config, seeds = session_patterns(args.case, args.slices)
+    patterns = states.shape[0]
+    print(f'patterns: {patterns} ({patterns // config.pats} slices of {config.pats}, chain length '
+          f'{config.chain_len}, capture pulses {config.capture.pulses})')
+
+    mismatches, x_cells = check_good_machine(graph, states)
+    check(mismatches == 0, f'fault-free capture of {cut_kyupy.BATCH} patterns equals CutSim '
+          f'({mismatches} bits differ)')
+    check(x_cells == 0, f'no X in unmasked chains with probes and unscanned flops unknown ({x_cells} cells)')
+
+    if args.check_faults:
+        disagreements, detected, checked = check_injection(graph, states, sites, values, args.check_faults,
+                                                           args.seed)
+        for entry in disagreements[:10]:
+            print('  disagreement:', entry)
+        check(not disagreements, f'first detecting pattern of {checked} sampled faults equals kyupy line '
+              f'injection over {cut_kyupy.BATCH} patterns ({detected} detected, {len(disagreements)} differ)')
+
+    machine = GoodMachine(graph, pack_patterns(states), patterns)
+    print(f'fault-free simulation done at {time.time() - start:.0f} s')
+
+    report = {'patterns': patterns, 'faults': int(len(sites)), 'sample': args.sample, 'seeds': seeds,
+              'unobserved': args.unobserved,
+              'models': {}}
+    for model in (STUCK_AT, TRANSITION):
+        began = time.time()
+        first = simulate(graph, machine, model, sites, values)
+        undetected = first < 0
+        figure = coverage(first, patterns)
+        name = MODEL_NAMES[model]
+        steps = sorted({count for count in (256, 1024, 4096) if count < patterns} | {patterns})
+        curve = ', '.join(f'{count}: {coverage(first, count):.2f}%' for count in steps)
+        print(f'{name}: {np.count_nonzero(~undetected)} of {len(first)} detected, {figure:.2f}% '
+              f'({curve}) in {time.time() - began:.0f} s')
+        bound = figure
+        if args.sample:
+            bound, high = _interval(np.count_nonzero(~undetected), len(first))
+            print(f'  95% confidence interval {bound:.2f}% to {high:.2f}%')
+        on_stems = sites[:, 1] < 0
+        print(f'  stems {coverage(first[on_stems], patterns):.2f}%, '
+              f'fan-out branches {coverage(first[~on_stems], patterns):.2f}%')
+        regions = Counter(graph.net_region[net] for net in sites[undetected, 0])
+        totals = Counter(graph.net_region[net] for net in sites[:, 0])
+        print('  undetected by region: ' + ', '.join(f'{region.strip()} {regions[region]}/{totals[region]}'
+                                                     for region in sorted(regions)))
+        report['models'][name] = {
+            'coverage': figure,
+            'stem_coverage': coverage(first[on_stems], patterns),
+            'detected': int(np.count_nonzero(~undetected)),
+            'curve': {str(count): coverage(first, count) for count in steps},
+            'undetected_by_region': dict(regions),
+            'undetected': [describe(graph, sites[index], values[index]) for index in np.nonzero(undetected)[0]],
+        }
+
+        # the target holds for the full session, and for a sample at the low end of its interval
+        check(bound >= TARGETS[model] and patterns >= TARGET_PATTERNS,
+              f'{name} coverage {figure:.2f}% at {patterns} patterns, specification {TARGETS[model]:.0f}% '
+              f'at {TARGET_PATTERNS}')
+
+    Path(args.report).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.report).write_text(json.dumps(report, indent=1))
+    print(f'report in {args.report}, {time.time() - start:.0f} s')
+    print(f'{passed} passed, {failed} failed')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
