@@ -674,8 +674,11 @@ Resets
 System domain
 ^^^^^^^^^^^^^
 
-A reset of the system domain alone ends any session at once. While rst_sys_n is
-low, and until the two-stage synchronizer has released the system domain:
+A reset of the system domain alone ends any session at once. pready,
+otp_psel and otp_penable are low from the moment rst_sys_n is low. The other
+outputs take these values no later than the third clk_sys edge that samples
+rst_sys_n low, and keep them until the two-stage synchronizer has released the
+system domain:
 
 * dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
 * dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data

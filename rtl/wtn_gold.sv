@@ -3,6 +3,7 @@ module wtn_gold
 (
     input logic clk,
     input logic rst,
+    input logic rst_sys_n,
 
     wtn_gold_if.gold   gold,
     wtn_ctrl_if.cfg_rd ctrl,
@@ -233,12 +234,20 @@ module wtn_gold
       .crc_out(crc_next)
   );
 
+  // rst follows rst_sys_n only through the synchronizer stages, so the raw
+  // input keeps the master idle from the first cycle of a system reset
+  logic select;
+  logic enable;
+
+  assign otp_psel = select && rst_sys_n && !rst;
+  assign otp_penable = enable && rst_sys_n && !rst;
+
   // engine and apb master
   always_ff @(posedge clk) begin
     if (rst) begin
       engine_state <= ENGINE_IDLE;
-      otp_psel <= 1'b0;
-      otp_penable <= 1'b0;
+      select <= 1'b0;
+      enable <= 1'b0;
       otp_paddr <= '0;
       job_record <= RECORD_SEED;
       job_slot <= 1'b0;
@@ -256,8 +265,8 @@ module wtn_gold
       err_slice_q <= '0;
     end else begin
       engine_state <= engine_next;
-      otp_psel <= engine_next inside {ENGINE_SETUP, ENGINE_ACCESS, ENGINE_DRAIN, ENGINE_OPEN};
-      otp_penable <= engine_next inside {ENGINE_ACCESS, ENGINE_DRAIN, ENGINE_OPEN};
+      select <= engine_next inside {ENGINE_SETUP, ENGINE_ACCESS, ENGINE_DRAIN, ENGINE_OPEN};
+      enable <= engine_next inside {ENGINE_ACCESS, ENGINE_DRAIN, ENGINE_OPEN};
 
       if (engine_state == ENGINE_ACCESS && !otp_pready) begin
         wait_count <= wait_count + 1'b1;

@@ -150,6 +150,7 @@ module wtn_top
   wtn_gold u_gold (
       .clk        (clk_sys),
       .rst        (rst),
+      .rst_sys_n  (rst_sys_n),
       .gold       (gold_if.gold),
       .ctrl       (ctrl_if.cfg_rd),
       .otp_psel   (otp_psel),

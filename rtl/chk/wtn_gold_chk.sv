@@ -179,7 +179,7 @@ endmodule
 
 bind wtn_gold wtn_gold_chk u_gold_chk (
     .clk        (clk),
-    .rst        (rst),
+    .rst        (rst || !rst_sys_n),
     .otp_psel   (otp_psel),
     .otp_penable(otp_penable),
     .otp_pwrite (otp_pwrite),

@@ -1,0 +1,84 @@
+# watton-lbist build and checks
+RTL_DIR ?= rtl
+BUILD ?= build
+export RTL_DIR BUILD
+
+RTL_F := -F $(RTL_DIR)/wtn.f
+CHK_F := -F $(RTL_DIR)/chk/wtn_chk.f
+
+# units whose own tests pass and whose mutants run in ci
+MUTANT_UNITS ?=
+
+.PHONY: all ci lint elab test mutants tables model synth pnr
+.PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-top faultcov
+
+all: lint elab test
+
+# lint: verilator -Wall and slang on the shipped design, and with the bound checkers
+lint:
+	verilator --lint-only -Wall $(RTL_F) --top-module wtn_top
+	verilator --lint-only -Wall $(RTL_F) $(CHK_F) --top-module wtn_top
+	slang $(RTL_F) --top wtn_top
+	slang $(RTL_F) $(CHK_F) --top wtn_top
+
+# elab: yosys reads the whole design, see syn/elab.ys for the checks
+elab:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -p 'read_slang $(RTL_F) --top wtn_top; script syn/elab.ys' >/dev/null
+	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
+
+test: test-regs test-model test-cut test-unit test-top
+
+test-regs:
+	mkdir -p $(BUILD)/regs
+	verilator --binary --timing --top-module wtn_regs_dump -Mdir $(BUILD)/regs -o wtn_regs_dump \
+	  $(RTL_DIR)/wtn_pkg.sv $(RTL_DIR)/wtn_ctrl_if.sv $(RTL_DIR)/wtn_acc_regs.sv sw/wtn_regs_dump.sv >$(BUILD)/regs/build.log
+	$(BUILD)/regs/wtn_regs_dump +out=$(BUILD)/regs/dump.txt >/dev/null
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -pedantic -Isw sw/test_regs.c -o $(BUILD)/regs/test_regs
+	$(BUILD)/regs/test_regs $(BUILD)/regs/dump.txt
+
+include dv/tests/cut_check/cut_check.mk
+
+test-model: $(CUT_NETLIST)
+	python3 dv/model/test_model.py
+
+test-cut: cut_check
+
+# stuck-at and launch-on-capture transition coverage of the core under test
+faultcov: $(CUT_NETLIST)
+	dv/tests/faultcov/run.sh
+
+test-unit: test-unit-occ test-unit-seq test-unit-gold
+
+test-unit-occ:
+	dv/unit/occ/run.sh
+
+test-unit-seq:
+	dv/unit/seq/run.sh
+
+test-unit-gold:
+	dv/unit/gold/run.sh
+
+test-top:
+	dv/run_top.sh
+
+# mutants: each row of dv/mutants/mutants.tsv on a copy of rtl/, against its test
+mutants:
+	python3 scripts/mutants.py run $(MUTANT_UNITS)
+
+# build-<test> and run-<test> split a test for the mutant runner
+build-unit-%:
+	dv/unit/$*/run.sh --build-only
+run-unit-%:
+	dv/unit/$*/run.sh
+build-top:
+	dv/run_top.sh --build-only
+run-top-%:
+	dv/run_top.sh $*
+
+# regenerates the constant tables (committed)
+tables:
+	python3 scripts/gen_tables.py
+
+ci:
+	@bash scripts/ci.sh lint elab test mutants
