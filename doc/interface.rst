@@ -137,7 +137,7 @@ Offset      Name            Access  Reset         Description
 0x048       DIAG_ROW        RW      0x0000_0000   Capture buffer row, bits [7:0], 0 to 149.
 0x04C       MISR_LO         RO      0x0000_0000   MISR bits [31:0], live.
 0x050       MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
-0x054       COMP_STATUS     RO      0x0000_0000   ATE compression status.
+0x054       COMP_STATUS     RO      0x0000_0F00   ATE compression status.
 0x060-0x070 DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
 0x080-0x090 ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
 ==========  ==============  ======  ============  ============================================
@@ -476,7 +476,10 @@ SLICE_END                  PREDICT is rewritten to x0 + 10 + RESET_HOLD.
 EXIT, RELEASE              Nothing.
 =========================  =======================================================
 
-STATUS.ABORTED is set when the abort shortened the session. From the completing
+STATUS.ABORTED is set when the abort is taken before the exit has started
+(a < x0), also where a + 2 equals the undisturbed x0. An ABORT completing at
+edge 0 or 1 is a cancel of the request, and one completing at edge 2 or later is
+an abort of an owned session. From the completing
 APB write to the release of isolation the abort takes at most 12 cycles in every
 phase (limit 24), including between the launch and capture pulses, because nothing
 programmable is on that path. A pulse already enabled completes, so no dom_clk
@@ -676,9 +679,13 @@ System domain
 
 A reset of the system domain alone ends any session at once. pready,
 otp_psel and otp_penable are low from the moment rst_sys_n is low. The other
-outputs take these values no later than the third clk_sys edge that samples
+outputs take the values listed below no later than the third clk_sys edge that samples
 rst_sys_n low, and keep them until the two-stage synchronizer has released the
-system domain:
+system domain. The dom_clk outputs run from the fourth such edge when the clock
+mux was on clk_sys. At power-up the mux state is unknown, so they may need up to
+8 edges, and rst_tst_n must be asserted together with rst_sys_n at power-up,
+because a tester half that powers up selected with clk_tst parked would
+otherwise hold the mux until the system reset ends. The values are:
 
 * dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
 * dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data

@@ -35,6 +35,7 @@ module wtn_acc_regs
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned QTIMEOUT_W = 24;
   localparam int unsigned OTP_BASE_W = 30;
+  localparam int unsigned K_MIN_BASE = 12;
   localparam int unsigned DIAG_DATA_WORDS = NUM_CHAINS / DATA_W;
   localparam int unsigned WORD_SEL_W = $clog2(MASK_WORDS);
   localparam int unsigned WORD_BYTES = DATA_W / 8;
@@ -88,6 +89,10 @@ module wtn_acc_regs
   logic config_reg;
   logic strobe_full;
   logic config_locked;
+  logic diag_read;
+  logic diag_waited;
+  logic [7:0] k_min;
+  logic [6:0] capture_cycles;
   logic refused;
   logic cmd_request;
   logic write_commit;
@@ -164,7 +169,22 @@ module wtn_acc_regs
           op: cmd_op_e'(access_wdata[CMD_OP_LSB+:$bits(cmd_op_e)])
       };
 
-  assign access_ready = !cmd_request || ctrl.cmd_done;
+  // capture buffer reads take one wait state for the ram
+  assign diag_read = access_valid && !access_write && reg_sel == REG_DIAG_DATA && !refused;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      diag_waited <= 1'b0;
+    end else begin
+      diag_waited <= diag_read && !diag_waited;
+    end
+  end
+
+  assign access_ready = (!cmd_request || ctrl.cmd_done) && (!diag_read || diag_waited);
+
+  // smallest ate capture window, in tester cycles
+  assign capture_cycles = 7'(capture_window(cfg_capture)) + 7'd1;
+  assign k_min = 8'(K_MIN_BASE) + 8'(capture_cycles >> 1);
   assign access_error = refused || (cmd_request && ctrl.cmd_refused);
   assign write_commit = access_valid && access_write && !refused && reg_sel != REG_CMD;
 
@@ -177,7 +197,7 @@ module wtn_acc_regs
       REG_CFG_CAPTURE: read_value = DATA_W'(cfg_capture);
       REG_CFG_QCH: read_value = DATA_W'(cfg_qch);
       REG_CFG_QTIMEOUT: read_value = DATA_W'(cfg_qtimeout);
-      REG_CFG_OTP_BASE: read_value = DATA_W'(cfg_otp_base);
+      REG_CFG_OTP_BASE: read_value = {cfg_otp_base, 2'b00};
       REG_CFG_OTP: read_value = DATA_W'(cfg_otp);
       REG_CFG_DIAG: read_value = DATA_W'(cfg_diag_enable);
       REG_STATUS: read_value = DATA_W'(ctrl.status);
@@ -192,6 +212,7 @@ module wtn_acc_regs
       REG_DIAG_ROW: read_value = DATA_W'(diag_row);
       REG_MISR_LO: read_value = ctrl.misr_value[0+:DATA_W];
       REG_MISR_HI: read_value = ctrl.misr_value[DATA_W+:DATA_W];
+      REG_COMP_STATUS: read_value = DATA_W'({k_min, 8'h00});
       REG_ATE_MASK: read_value = ate_mask[DATA_W*word_sel+:DATA_W];
       default: read_value = '0;
     endcase
@@ -246,7 +267,7 @@ module wtn_acc_regs
           REG_CFG_CAPTURE: cfg_capture <= cfg_capture_t'(access_wdata[$bits(cfg_capture_t)-1:0]);
           REG_CFG_QCH: cfg_qch <= qch_value;
           REG_CFG_QTIMEOUT: cfg_qtimeout <= access_wdata[QTIMEOUT_W-1:0];
-          REG_CFG_OTP_BASE: cfg_otp_base <= access_wdata[OTP_BASE_W-1:0];
+          REG_CFG_OTP_BASE: cfg_otp_base <= access_wdata[DATA_W-1:DATA_W-OTP_BASE_W];
           REG_CFG_OTP: cfg_otp <= otp_value;
           REG_CFG_DIAG: cfg_diag_enable <= access_wdata[0];
           REG_ATE_MASK: ate_mask[DATA_W*word_sel+:DATA_W] <= access_wdata;

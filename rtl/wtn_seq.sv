@@ -114,6 +114,8 @@ module wtn_seq
   logic fetch_failed;
   logic end_unowned;
   logic otp_stop;
+  logic otp_error_now;
+  logic err_free;
   logic fail_now;
   logic stop_now;
   logic [COUNT_W-1:0] end_predict;
@@ -219,6 +221,10 @@ module wtn_seq
 
   // qactive is a level: every owned cycle before the exit sees it
   assign abort_trigger = abort_pending || (qch.wake && ctrl.cfg.qch.wake_abort && pre_exit);
+  // the first error after a clear is kept, and a record that fails during a
+  // session is reported at once although the session stops at the boundary
+  assign err_free = (err.code == ERR_NONE);
+  assign otp_error_now = gold.err_now && busy && (state != SEQ_FETCH) && (state != SEQ_IDLE);
   assign fetch_failed = (state == SEQ_FETCH) && ((gold.rec_ready && gold.rec_error) || gold.err_now);
   assign end_unowned = (abort_now && ((state == SEQ_FETCH) || ((state == SEQ_QUIESCE) && qch.deny_wait)))
       || (!abort_now && fetch_failed)
@@ -437,7 +443,7 @@ module wtn_seq
         fail_map <= '0;
       end
       if ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_CFG_ERROR)) begin
-        err <= '{slice: '0, code: ERR_CFG};
+        if (err_free) err <= '{slice: '0, code: ERR_CFG};
       end
 
       // abort before the domain is owned
@@ -448,17 +454,17 @@ module wtn_seq
 
       // quiesce outcomes
       if ((state == SEQ_QUIESCE) && qch.timeout) begin
-        err <= '{slice: '0, code: ERR_QTIMEOUT};
+        if (err_free) err <= '{slice: '0, code: ERR_QTIMEOUT};
         predict <= COUNT_W'(SYNC_STAGES);
       end
       if ((state == SEQ_QUIESCE) && qch.denied) begin
-        err <= '{slice: '0, code: ERR_DENIED};
+        if (err_free) err <= '{slice: '0, code: ERR_DENIED};
       end
       if ((state == SEQ_QUIESCE) && (qch.enter || qch.finish)) begin
         cycles <= COUNT_W'(SYNC_STAGES);
       end
       if (fetch_failed && !abort_now) begin
-        err <= '{slice: next_slice, code: ERR_OTP};
+        if (err_free) err <= '{slice: next_slice, code: ERR_OTP};
       end
       if (end_unowned) begin
         busy <= 1'b0;
@@ -478,14 +484,16 @@ module wtn_seq
       end
       if (stop_now) predict <= stop_predict;
       if (x0_now && !natural_end) predict <= end_predict;
-      if (otp_stop) err <= '{slice: next_slice, code: ERR_OTP};
-      if (qch.watchdog) err <= '{slice: slice_index, code: ERR_WATCHDOG};
+      if (otp_error_now && err_free) err <= '{slice: gold.err_slice, code: ERR_OTP};
+      if (otp_stop && err_free) err <= '{slice: next_slice, code: ERR_OTP};
+      if (qch.watchdog && err_free) err <= '{slice: slice_index, code: ERR_WATCHDOG};
       if ((state == SEQ_EXIT) && qch.finish) begin
         done <= 1'b1;
         pass <= completed && !aborted && !fail && !fail_now && (err.code == ERR_NONE)
             && !qch.watchdog;
       end
-      if ((state == SEQ_RELEASE) && qch.timeout) err <= '{slice: slice_index, code: ERR_QTIMEOUT};
+      if ((state == SEQ_RELEASE) && qch.timeout && err_free)
+        err <= '{slice: slice_index, code: ERR_QTIMEOUT};
       if ((state == SEQ_RELEASE) && qch.released) busy <= 1'b0;
     end
   end
@@ -496,7 +504,7 @@ module wtn_seq
     ctrl.ev_err = ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_CFG_ERROR))
         || (((state == SEQ_QUIESCE) || (state == SEQ_RELEASE)) && qch.timeout)
         || ((state == SEQ_QUIESCE) && qch.denied)
-        || (fetch_failed && !abort_now) || otp_stop || qch.watchdog;
+        || (fetch_failed && !abort_now) || otp_error_now || otp_stop || qch.watchdog;
     ctrl.ev_fault_inf = (((state == SEQ_QUIESCE) || (state == SEQ_RELEASE)) && qch.timeout)
         || qch.watchdog
         || (keyon_session && (((state == SEQ_QUIESCE) && qch.denied)
@@ -513,7 +521,7 @@ module wtn_seq
     ctrl.status.fail = fail;
     ctrl.status.aborted = aborted;
     ctrl.status.diag_pending = 1'b0;
-    ctrl.status.ready = qch.ready && !busy;
+    ctrl.status.ready = qch.ready && !busy && !gold.otp_open;
     ctrl.status.otp_open = gold.otp_open;
     ctrl.status.slice = slice_index;
     ctrl.status.wake_seen = wake_seen;
@@ -584,7 +592,7 @@ module wtn_seq
   // inputs read only by the diagnostic and ate sessions, which are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic hooks_unused;
-  assign hooks_unused = ^{gold.rec_slice, gold.busy, gold.err_slice, gold.int_ready,
+  assign hooks_unused = ^{gold.rec_slice, gold.busy, gold.int_ready,
       gold.int_error, gold.int_sig, misr.interval_done, misr.interval_fail, occ.ate_on_tst,
       occ.train_busy};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -83,9 +83,9 @@
 #define WTN_CFG_QTIMEOUT_CYCLES_MASK 0x00FFFFFFu
 #define WTN_CFG_QTIMEOUT_RESET 0x00010000u
 
-/* CFG_OTP_BASE, a word address: record set i starts at byte (BASE << 2) + i * 1024 */
-#define WTN_CFG_OTP_BASE_BASE_SHIFT 0u
-#define WTN_CFG_OTP_BASE_BASE_MASK 0x3FFFFFFFu
+/* CFG_OTP_BASE, a byte address: record set i starts at byte BASE + i * 1024 */
+#define WTN_CFG_OTP_BASE_BASE_SHIFT 2u
+#define WTN_CFG_OTP_BASE_BASE_MASK 0xFFFFFFFCu
 #define WTN_CFG_OTP_BASE_RESET 0x00000000u
 
 /* CFG_OTP */

@@ -226,7 +226,7 @@ module wtn_regs_dump;
     field("CFG_QCH_WAKE_ABORT", FIELD_W'(qch));
 
     field("CFG_QTIMEOUT_CYCLES", FIELD_W'({$bits(ctrl.cfg.qtimeout) {1'b1}}));
-    field("CFG_OTP_BASE_BASE", FIELD_W'({$bits(ctrl.cfg.otp_base) {1'b1}}));
+    field("CFG_OTP_BASE_BASE", FIELD_W'({$bits(ctrl.cfg.otp_base) {1'b1}}) << 2);
 
     otp = '0;
     otp.retries = '1;

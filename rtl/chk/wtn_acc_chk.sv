@@ -35,11 +35,14 @@ module wtn_acc_chk
 );
 
   logic cmd_write;
+  logic diag_read;
   logic complete;
   logic [31:0] cmd_wait;
 
   assign cmd_write = pwrite && paddr == ADDR_CMD && pstrb == 4'hF;
-  assign complete  = psel && penable && pready;
+  assign diag_read = !pwrite && paddr >= ADDR_DIAG_DATA
+      && paddr < ADDR_DIAG_DATA + apb_addr_t'(4 * NUM_CHAINS / 32);
+  assign complete = psel && penable && pready;
 
   // reset
   a_no_ready_in_reset :
@@ -75,7 +78,11 @@ module wtn_acc_chk
   // apb4 slave side
   a_no_wait_state :
   assert property (@(posedge clk) disable iff (rst)
-      psel && !penable && !cmd_write |=> pready || rst || !rst_sys_n);
+      psel && !penable && !cmd_write && !diag_read |=> pready || rst || !rst_sys_n);
+
+  a_diag_one_wait_state :
+  assert property (@(posedge clk) disable iff (rst || !rst_sys_n)
+      psel && penable && diag_read && !pready |=> pready);
 
   a_slverr_on_completion :
   assert property (@(posedge clk) disable iff (rst) pslverr |-> complete);

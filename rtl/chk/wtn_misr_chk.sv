@@ -18,6 +18,7 @@ module wtn_misr_chk
     input logic interval_done,
     input logic interval_fail,
     input logic [LFSR_WIDTH-1:0] signature,
+    input logic [LFSR_WIDTH-1:0] snapshot,
     input logic [LFSR_WIDTH-1:0] misr_value
 );
 
@@ -73,10 +74,14 @@ module wtn_misr_chk
   assert property (!load && !$past(unload) |=> $stable(signature));
 
   a_snapshot_hold :
-  assert property (!$past(boundary) |=> $stable(misr_value));
+  assert property (!$past(boundary) |=> $stable(snapshot));
 
   a_snapshot_value :
-  assert property (boundary |-> ##2 misr_value == signature);
+  assert property (boundary |-> ##2 snapshot == signature);
+
+  // read-back is the live misr
+  a_readback_live :
+  assert property (misr_value == signature);
 
   // compare results
   a_final_timing :
@@ -135,5 +140,6 @@ bind wtn_misr wtn_misr_chk u_misr_chk (
     .interval_done(misr_if.interval_done),
     .interval_fail(misr_if.interval_fail),
     .signature(misr_if.signature),
+    .snapshot(snapshot),
     .misr_value(ctrl_if.misr_value)
 );
