@@ -1,0 +1,11 @@
+-f dv/cut/cut.f
++incdir+dv/tb
++incdir+dv/tests/top
+dv/tb/wtn_tb_pkg.sv
+dv/tb/wtn_tb_apb_master.sv
+dv/tb/wtn_tb_otp.sv
+dv/tb/wtn_tb_qch_device.sv
+dv/tb/wtn_tb_apb_chk.sv
+dv/tb/wtn_tb_qch_chk.sv
+dv/tb/wtn_tb_monitor.sv
+dv/tb/wtn_tb_top.sv

@@ -1,0 +1,293 @@
+module wtn_tb_top;
+  import wtn_tb_pkg::*;
+
+  localparam int unsigned CHAINS = 160;
+
+  // clocks and resets
+  logic clk_sys = 1'b0;
+  logic clk_tst = 1'b0;
+  logic tck = 1'b0;
+  logic rst_sys_n = 1'b0;
+  logic rst_tst_n = 1'b0;
+  logic trst_n = 1'b0;
+
+  // apb slave port
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // otp master port
+  logic otp_psel;
+  logic otp_penable;
+  logic otp_pwrite;
+  logic [31:0] otp_paddr;
+  logic [31:0] otp_pwdata;
+  logic [3:0] otp_pstrb;
+  logic [2:0] otp_pprot;
+  logic [31:0] otp_prdata;
+  logic otp_pready;
+  logic otp_pslverr;
+
+  // q-channel
+  logic qreq_n;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
+
+  // jtag and ate
+  logic tms = 1'b1;
+  logic tdi = 1'b0;
+  logic tdo;
+  logic tdo_en;
+  logic [7:0] ate_si = '0;
+  logic [7:0] ate_so;
+
+  // domain
+  logic [3:0] dom_clk;
+  logic dom_se;
+  logic [CHAINS-1:0] dom_si;
+  logic [CHAINS-1:0] dom_so;
+  logic dom_rst_n;
+  logic dom_test_mode;
+  logic dom_iso_en;
+  logic dom_hold_en;
+  logic dom_mem_bypass;
+
+  logic fault_det;
+  logic fault_inf;
+  logic irq;
+
+  // core under test sources
+  logic [cut_pkg::FN_IN_WIDTH-1:0] fn_in;
+  logic [cut_pkg::FN_OUT_WIDTH-1:0] fn_out;
+  logic [cut_pkg::WEIGHT_WIDTH-1:0] x_mem_data;
+  logic [cut_pkg::PROBE_WIDTH-1:0] x_probe;
+  logic [31:0] x_state = 32'h1;
+
+  always #(SYS_HALF) clk_sys = ~clk_sys;
+  always #(TST_HALF) clk_tst = ~clk_tst;
+  always #(TCK_HALF) tck = ~tck;
+
+  wtn_top u_dut (
+      .clk_sys       (clk_sys),
+      .rst_sys_n     (rst_sys_n),
+      .clk_tst       (clk_tst),
+      .rst_tst_n     (rst_tst_n),
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .otp_psel      (otp_psel),
+      .otp_penable   (otp_penable),
+      .otp_pwrite    (otp_pwrite),
+      .otp_paddr     (otp_paddr),
+      .otp_pwdata    (otp_pwdata),
+      .otp_pstrb     (otp_pstrb),
+      .otp_pprot     (otp_pprot),
+      .otp_prdata    (otp_prdata),
+      .otp_pready    (otp_pready),
+      .otp_pslverr   (otp_pslverr),
+      .qreq_n        (qreq_n),
+      .qaccept_n     (qaccept_n),
+      .qdeny         (qdeny),
+      .qactive       (qactive),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .dom_clk       (dom_clk),
+      .dom_se        (dom_se),
+      .dom_si        (dom_si),
+      .dom_rst_n     (dom_rst_n),
+      .dom_test_mode (dom_test_mode),
+      .dom_iso_en    (dom_iso_en),
+      .dom_hold_en   (dom_hold_en),
+      .dom_mem_bypass(dom_mem_bypass),
+      .dom_so        (dom_so),
+      .ate_si        (ate_si),
+      .ate_so        (ate_so),
+      .fault_det     (fault_det),
+      .fault_inf     (fault_inf),
+      .irq           (irq)
+  );
+
+  cut_top u_cut (
+      .dom_clk       (dom_clk),
+      .dom_rst_n     (dom_rst_n),
+      .dom_se        (dom_se),
+      .dom_si        (dom_si),
+      .dom_so        (dom_so),
+      .dom_test_mode (dom_test_mode),
+      .dom_iso_en    (dom_iso_en),
+      .dom_hold_en   (dom_hold_en),
+      .dom_mem_bypass(dom_mem_bypass),
+      .fn_in         (fn_in),
+      .fn_out        (fn_out),
+      .x_mem_data    (x_mem_data),
+      .x_probe       (x_probe)
+  );
+
+  // x sources, redrawn every cycle; functional inputs stay idle outside isolation
+  always @(negedge clk_sys) begin
+    logic [31:0] draw;
+    draw = xorshift(x_state);
+    fn_in <= dom_iso_en ? cut_pkg::FN_IN_WIDTH'(draw) : '0;
+    x_mem_data <= cut_pkg::WEIGHT_WIDTH'(draw >> 20);
+    x_probe <= cut_pkg::PROBE_WIDTH'(xorshift(x_state));
+  end
+
+  wtn_tb_apb_master u_apb (
+      .clk    (clk_sys),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  wtn_tb_otp u_otp (
+      .clk    (clk_sys),
+      .rst_n  (rst_sys_n),
+      .psel   (otp_psel),
+      .penable(otp_penable),
+      .pwrite (otp_pwrite),
+      .paddr  (otp_paddr),
+      .pwdata (otp_pwdata),
+      .pstrb  (otp_pstrb),
+      .pprot  (otp_pprot),
+      .prdata (otp_prdata),
+      .pready (otp_pready),
+      .pslverr(otp_pslverr)
+  );
+
+  wtn_tb_qch_device u_qdev (
+      .clk      (clk_sys),
+      .rst_n    (rst_sys_n),
+      .qreq_n   (qreq_n),
+      .qaccept_n(qaccept_n),
+      .qdeny    (qdeny),
+      .qactive  (qactive)
+  );
+
+  wtn_tb_monitor u_mon (
+      .clk_sys       (clk_sys),
+      .rst_sys_n     (rst_sys_n),
+      .qreq_n        (qreq_n),
+      .qaccept_n     (qaccept_n),
+      .qactive       (qactive),
+      .dom_clk       (dom_clk),
+      .dom_se        (dom_se),
+      .dom_rst_n     (dom_rst_n),
+      .dom_test_mode (dom_test_mode),
+      .dom_iso_en    (dom_iso_en),
+      .dom_hold_en   (dom_hold_en),
+      .dom_mem_bypass(dom_mem_bypass),
+      .fault_det     (fault_det),
+      .fault_inf     (fault_inf),
+      .irq           (irq)
+  );
+
+  wtn_tb_apb_chk #(
+      .ADDR_W  (12),
+      .MAX_WAIT(16),
+      .NAME    ("apb")
+  ) u_apb_chk (
+      .clk    (clk_sys),
+      .rst_n  (rst_sys_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  wtn_tb_apb_chk #(
+      .ADDR_W   (32),
+      .READ_ONLY(1),
+      .MAX_WAIT (1 << 20),
+      .NAME     ("otp")
+  ) u_otp_chk (
+      .clk    (clk_sys),
+      .rst_n  (rst_sys_n),
+      .psel   (otp_psel),
+      .penable(otp_penable),
+      .pwrite (otp_pwrite),
+      .paddr  (otp_paddr),
+      .pwdata (otp_pwdata),
+      .pstrb  (otp_pstrb),
+      .pprot  (otp_pprot),
+      .pready (otp_pready),
+      .pslverr(otp_pslverr)
+  );
+
+  wtn_tb_qch_chk u_qch_chk (
+      .clk      (clk_sys),
+      .rst_n    (rst_sys_n),
+      .qreq_n   (qreq_n),
+      .qaccept_n(qaccept_n),
+      .qdeny    (qdeny)
+  );
+
+  // outputs that are not built yet
+  a_tdo_en_low :
+  assert property (@(posedge clk_sys) !tdo_en)
+  else fail("tdo_en high");
+
+  `include "wtn_tb_defects.svh"
+  `include "wtn_tb_tasks.svh"
+  `include "wtn_top_tests.svh"
+
+  // cycle watchdog
+  longint unsigned watchdog_cycles = 4_000_000;
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk_sys);
+    fail($sformatf("watchdog: %0d clk_sys cycles", watchdog_cycles));
+    finish_test();
+  end
+
+  // assertions wait for the power-on reset, see power_on
+  initial $assertoff;
+
+  initial begin
+    string name;
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    x_state = seed * 32'h9E37_79B9 + 1;
+    u_apb.seed(seed * 7 + 3, 3);
+    u_otp.seed(seed * 13 + 5, 2);
+    if (!$value$plusargs("test=%s", name)) begin
+      fail("no +test given");
+      finish_test();
+    end
+    test_name = name;
+    run_test(name);
+    finish_test();
+  end
+
+endmodule
