@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw rows into dv/mutants/mutants.tsv, or run them.
+
+draw UNIT COUNT TEST   add COUNT rows for UNIT, half on control lines
+run [UNIT ...]         apply each row to a copy of rtl/ and run its test
+"""
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# fixed operator list, tried in this order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"\+ 1'b1", "+ 2'd2"),
+    (r"- 1'b1", "+ 1'b1"),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\^", "|"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+CONTROL = re.compile(r"\b(if|case|state|phase|count|counter|valid|ready|done|req|ack|busy|"
+                     r"start|stop|abort|enable|en|load|last|timeout|retry|retries)\b")
+SKIP = re.compile(r"^\s*(//|import|localparam|parameter|input|output|logic|typedef|module|"
+                  r"endmodule|assert|cover|property|`)")
+
+
+def load():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as f:
+        return list(csv.DictReader(f, delimiter="\t"))
+
+
+def save(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as f:
+        writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def candidates(unit):
+    found = []
+    for path in sorted((ROOT / "rtl").glob(f"{unit}*.sv")):
+        if path.name.endswith("_if.sv"):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or not text.strip() or mutate(text) is None:
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            found.append(f"{path.relative_to(ROOT)}\t{number}\t{kind}")
+    return found
+
+
+def shuf(lines, seed):
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_text(f"{seed}\n" * 20000)
+    out = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
+                         capture_output=True, text=True, check=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def draw(unit, count, test):
+    rows = load()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in shuf(candidates(unit), unit) if tuple(c.split("\t")[:2]) not in taken]
+    want = {"control": (count + 1) // 2, "data": count // 2}
+    picked = []
+    for kind in ("control", "data"):
+        picked += [c for c in pool if c.endswith(kind)][:want[kind]]
+    if len(picked) < count:
+        rest = [c for c in pool if c not in picked]
+        picked += rest[:count - len(picked)]
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for entry in picked:
+        file, line, kind = entry.split("\t")
+        old = (ROOT / file).read_text().splitlines()[int(line) - 1]
+        rows.append({"id": str(next_id), "unit": unit, "file": file, "line": line, "kind": kind,
+                     "old": old.strip(), "new": mutate(old).strip(), "test": test})
+        next_id += 1
+    save(rows)
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines()
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
+        return "line gone"
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD=str(work / "build"))
+    test = row["test"]
+    build = subprocess.run(["make", "-s", f"build-{test.split(':')[0]}"], cwd=ROOT, env=env,
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return "does not build"
+    result = subprocess.run(["make", "-s", f"run-{test.replace(':', '-')}"], cwd=ROOT, env=env,
+                            capture_output=True, text=True)
+    (work / "run.log").write_text(result.stdout + result.stderr)
+    return "killed" if result.returncode != 0 else "SURVIVED"
+
+
+def run(units):
+    rows = [r for r in load() if not units or r["unit"] in units]
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with ThreadPoolExecutor(workers) as pool:
+        verdicts = list(pool.map(run_one, rows))
+    killed = 0
+    for row, verdict in zip(rows, verdicts):
+        killed += verdict == "killed"
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+    print(f"{killed} passed, {len(rows) - killed} failed")
+    return killed == len(rows)
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(0 if run(sys.argv[2:]) else 1)
+    else:
+        sys.exit(__doc__)
