@@ -51,13 +51,13 @@ faultcov: $(CUT_NETLIST)
 test-unit: test-unit-occ test-unit-seq test-unit-gold
 
 test-unit-occ:
-	dv/unit/occ/run.sh
+	dv/unit/run.sh occ
 
 test-unit-seq:
-	dv/unit/seq/run.sh
+	dv/unit/run.sh seq
 
 test-unit-gold:
-	dv/unit/gold/run.sh
+	dv/unit/run.sh gold
 
 test-top:
 	dv/run_top.sh
@@ -68,9 +68,9 @@ mutants:
 
 # build-<test> and run-<test> split a test for the mutant runner
 build-unit-%:
-	dv/unit/$*/run.sh --build-only
+	dv/unit/run.sh $* --build-only
 run-unit-%:
-	dv/unit/$*/run.sh
+	dv/unit/run.sh $*
 build-top:
 	dv/run_top.sh --build-only
 run-top-%:

@@ -146,8 +146,9 @@ wtn_occ_if
   func sampled at e makes every group clock free-running from e+1. shift
   sampled at e gives one pulse on every group at e+1. capture sampled at e
   starts the train, whose cycle t pulses at e+1+t. stop sampled at e allows no
-  further pulse from e+1 on. Group enables are registered on the gated clock, so
-  every pulse is a whole clk_sys period.
+  further pulse from e+1 on, and wins over a shift sampled at the same edge.
+  Group enables are registered on the gated clock, so every pulse is a whole
+  clk_sys period.
 
 Changes to the plan
 -------------------

@@ -214,7 +214,7 @@ Bits     Field         Description
 [4]      ABORTED       The last session was shortened by an abort.
 [5]      DIAG_PENDING  A diagnostic session is scheduled or running.
 [6]      READY         A RUN would not be refused for busy, lockout or an open OTP transfer.
-[7]      OTP_OPEN      An OTP transfer that timed out is still open.
+[7]      OTP_OPEN      An OTP transfer is still open: one that timed out, or one that completes after an abort.
 [11:8]   PHASE         0 IDLE, 1 FETCH, 2 QUIESCE, 3 DENY_WAIT, 4 ENTER, 5 SHIFT, 6 CAPTURE, 7 SLICE_END, 8 EXIT, 9 RELEASE, 10 ATE, 11 LOCKOUT.
 [16:12]  SLICE         Slice index of the current or last slice.
 [17]     WAKE_SEEN     QACTIVE rose during an owned session with WAKE_ABORT clear.
@@ -391,7 +391,8 @@ The exit starts at edge x0, which is the boundary after the last slice for an
 undisturbed session:
 
 * Edge x0: the scan enables turn off and dom_se is cleared. The dom_clk pulse at
-  edge x0, if one was due, still happens.
+  edge x0, if one was due, still happens, but its unload is not taken into the
+  MISR.
 * Edges x0+1 and x0+2 carry no pulse. dom_rst_n is cleared at edge x0+2.
 * Every dom_clk pulses at every edge from x0+3 on.
 * Edge x0+10: dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are
@@ -538,8 +539,9 @@ initial value and final XOR 0xFFFFFFFF (the CRC of zlib), over the record's
 data words in the order above, each word taken as four bytes with the least
 significant byte first. A seed of zero is an invalid record.
 
-The block issues one read at a time with otp_pprot, otp_pstrb, otp_pwrite and
-otp_pwdata at 0, and keeps address and controls stable while otp_pready is low.
+The block issues one read at a time, reading the words of a record in
+ascending address order, with otp_pprot, otp_pstrb, otp_pwrite and otp_pwdata
+at 0, and keeps address and controls stable while otp_pready is low.
 A PSLVERR, a CRC mismatch or a zero seed repeats the whole record, up to
 RETRIES times. A record that still fails sets ERR = OTP with the slice index.
 A transfer whose otp_pready stays low for PREADY_TIMEOUT access cycles is a

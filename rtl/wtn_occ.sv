@@ -241,18 +241,12 @@ module wtn_occ
     end
   end
 
+  // loaded in reset too, so that a capture in the first cycle after reset has its schedule
   always_ff @(posedge clk_sys) begin
-    if (rst) begin
-      train_total <= '0;
-      train_first <= '0;
-      train_end <= '0;
-      group_on <= '0;
-    end else begin
-      train_total <= train_total_cfg;
-      train_first <= train_first_cfg;
-      train_end <= train_end_cfg;
-      group_on <= ~capture.group_mask;
-    end
+    train_total <= train_total_cfg;
+    train_first <= train_first_cfg;
+    train_end <= train_end_cfg;
+    group_on <= ~capture.group_mask;
   end
 
   // capture train

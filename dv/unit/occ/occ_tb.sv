@@ -1,0 +1,572 @@
+`timescale 1ps / 1ps
+
+module occ_tb;
+  import wtn_pkg::*;
+
+  localparam int unsigned SYS_PERIOD = 15625;
+  localparam int unsigned SYS_HIGH = 7812;
+  localparam int unsigned SYS_LOW = SYS_PERIOD - SYS_HIGH;
+  localparam int unsigned TST_HALF = 15625;
+  localparam int unsigned STOP_CYCLES = 16;
+  localparam int unsigned MAX_EDGES = 1 << 20;
+
+  logic clk_sys;
+  logic clk_tst;
+  logic rst;
+  logic rst_tst_n;
+  logic [NUM_GROUPS-1:0] dom_clk;
+
+  wtn_occ_if occ_if ();
+  wtn_ctrl_if ctrl_if ();
+
+  wtn_occ #(
+      .STOP_CYCLES(STOP_CYCLES)
+  ) dut (
+      .clk_sys(clk_sys),
+      .rst(rst),
+      .clk_tst(clk_tst),
+      .rst_tst_n(rst_tst_n),
+      .occ_if(occ_if),
+      .ctrl_if(ctrl_if),
+      .dom_clk(dom_clk)
+  );
+
+  // clocks
+  bit tester_running;
+  int unsigned tester_offset;
+  realtime last_tester_rise;
+  realtime last_tester_fall;
+
+  initial begin
+    clk_sys = 0;
+    forever begin
+      #SYS_LOW clk_sys = 1;
+      #SYS_HIGH clk_sys = 0;
+    end
+  end
+
+  // the tester clock is parked low when stopped and restarts with a high phase
+  initial begin
+    clk_tst = 0;
+    wait (tester_offset != 0);
+    #tester_offset;
+    forever begin
+      if (!tester_running) begin
+        wait (tester_running);
+        #(1000 + $urandom_range(SYS_PERIOD));
+      end
+      clk_tst = 1;
+      last_tester_rise = $realtime;
+      #TST_HALF clk_tst = 0;
+      last_tester_fall = $realtime;
+      #TST_HALF;
+    end
+  end
+
+  function automatic int edge_of(input realtime t);
+    longint offset;
+    offset = longint'(t) - SYS_LOW;
+    if (offset < 0 || offset % SYS_PERIOD != 0) return -1;
+    return int'(offset / SYS_PERIOD);
+  endfunction
+
+  int unsigned errors;
+  string test_name;
+  int unsigned edge_count;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40) $display("[%0d] error: %s", edge_count, text);
+  endtask
+
+  // reference schedule: expected[g][n] = group g pulses at edge n
+  localparam int unsigned RING = 64;
+  bit expected[NUM_GROUPS][RING];
+  bit observed[NUM_GROUPS][RING];
+  bit compare_enable;
+  bit verbose;
+  int unsigned compared_pulses[NUM_GROUPS];
+  int unsigned tester_pulses[NUM_GROUPS];
+  int unsigned system_pulses[NUM_GROUPS];
+  int unsigned last_train_edge;
+  bit train_busy_seen;
+  int unsigned trains;
+  int unsigned trains_busy_seen;
+
+  function automatic bit train_pulse(input cfg_capture_t capture, input int unsigned g,
+                                     input int unsigned t);
+    int unsigned length;
+    int unsigned start;
+    length = train_length(capture);
+    if (capture.group_mask[g] || t >= length) return 0;
+    if (!capture.stagger) return t >= length - capture.pulses[g];
+    start = 0;
+    for (int h = 0; h < g; h++) if (!capture.group_mask[h]) start += capture.pulses[h];
+    return t >= start && t < start + capture.pulses[g];
+  endfunction
+
+  always @(posedge clk_sys) begin
+    int n;
+    cfg_capture_t capture;
+    n = edge_of($realtime);
+    edge_count = n;
+    capture = ctrl_if.cfg.capture;
+    if (rst) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int e = n + 1; e < n + RING / 2; e++) expected[g][e%RING] = 0;
+        expected[g][(n+1)%RING] = 1;
+      end
+    end else begin
+      if (occ_if.stop) begin
+        for (int g = 0; g < NUM_GROUPS; g++)
+        for (int e = n + 1; e < n + RING / 2; e++) expected[g][e%RING] = 0;
+      end
+      if ((occ_if.func || occ_if.shift) && !occ_if.stop)
+        for (int g = 0; g < NUM_GROUPS; g++) expected[g][(n+1)%RING] = 1;
+      if (occ_if.capture && !occ_if.stop) begin
+        trains++;
+        train_busy_seen = 0;
+        for (int t = 0; t < train_length(capture); t++) begin
+          for (int g = 0; g < NUM_GROUPS; g++)
+          if (train_pulse(capture, g, t)) expected[g][(n+1+t)%RING] = 1;
+        end
+        last_train_edge = n + train_length(capture);
+      end
+      if (occ_if.train_busy && !train_busy_seen) begin
+        train_busy_seen = 1;
+        trains_busy_seen++;
+      end
+    end
+  end
+
+  // compare once every pulse of edge n has arrived
+  always @(negedge clk_sys) begin
+    int n;
+    n = edge_count;
+    if (verbose)
+      $display(
+          "edge %0d rst %0b func %0b shift %0b capture %0b stop %0b sel %0b on %0b busy %0b exp %0b%0b%0b%0b obs %0b%0b%0b%0b",
+          n,
+          rst,
+          occ_if.func,
+          occ_if.shift,
+          occ_if.capture,
+          occ_if.stop,
+          occ_if.ate_sel_tst,
+          occ_if.ate_on_tst,
+          occ_if.train_busy,
+          expected[3][n%RING],
+          expected[2][n%RING],
+          expected[1][n%RING],
+          expected[0][n%RING],
+          observed[3][n%RING],
+          observed[2][n%RING],
+          observed[1][n%RING],
+          observed[0][n%RING]
+      );
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      bit want;
+      bit seen;
+      want = expected[g][n%RING];
+      seen = observed[g][n%RING];
+      if (compare_enable && want != seen)
+        error($sformatf("group %0d edge %0d: pulse %0b, expected %0b", g, n, seen, want));
+      if (compare_enable && seen) compared_pulses[g]++;
+      expected[g][n%RING] = 0;
+      observed[g][n%RING] = 0;
+    end
+  end
+
+  // pulse source and phase widths
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_monitor
+    realtime rise;
+    realtime fall;
+    bit source_tester;
+
+    initial begin
+      rise = -1;
+      fall = -1;
+    end
+
+    always @(posedge dom_clk[g]) begin
+      int n;
+      n = edge_of($realtime);
+      if (fall >= 0 && $realtime - fall < SYS_LOW)
+        error($sformatf("group %0d low phase of %0t ps", g, $realtime - fall));
+      rise = $realtime;
+      if (n >= 0 && clk_sys) begin
+        observed[g][n%RING] = 1;
+        system_pulses[g]++;
+        source_tester = 0;
+      end else if (clk_tst && last_tester_rise == $realtime) begin
+        tester_pulses[g]++;
+        source_tester = 1;
+      end else begin
+        error($sformatf("group %0d rises at %0t, on no clock edge", g, $realtime));
+        source_tester = 0;
+      end
+    end
+
+    always @(negedge dom_clk[g]) begin
+      realtime width;
+      width = $realtime - rise;
+      fall  = $realtime;
+      if (!source_tester && width != SYS_HIGH)
+        error($sformatf("group %0d system pulse of %0t ps", g, width));
+      if (source_tester && width != TST_HALF)
+        error($sformatf("group %0d tester pulse of %0t ps", g, width));
+    end
+  end
+
+  // stimulus
+  task automatic tick();
+    @(posedge clk_sys);
+    #1;
+  endtask
+
+  task automatic idle_inputs();
+    occ_if.func = 0;
+    occ_if.shift = 0;
+    occ_if.capture = 0;
+    occ_if.stop = 0;
+  endtask
+
+  task automatic configure(input cfg_capture_t capture);
+    ctrl_if.cfg.capture = capture;
+  endtask
+
+  function automatic cfg_capture_t random_capture();
+    cfg_capture_t capture;
+    capture = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) capture.pulses[g] = 4'($urandom_range(1, 4));
+    do capture.group_mask = 4'($urandom_range(15)); while (capture.group_mask == 4'hF);
+    capture.stagger = 1'($urandom_range(1));
+    return capture;
+  endfunction
+
+  task automatic shift_burst(input int unsigned count);
+    occ_if.shift = 1;
+    repeat (count) tick();
+    occ_if.shift = 0;
+  endtask
+
+  // one capture window as the sequencer issues it: settle, train, settle
+  task automatic capture_window();
+    int unsigned length;
+    length = train_length(ctrl_if.cfg.capture);
+    tick();
+    occ_if.capture = 1;
+    tick();
+    occ_if.capture = 0;
+    repeat (length + 2) tick();
+  endtask
+
+  task automatic run_windows(input int unsigned windows, input int unsigned chain_len);
+    for (int w = 0; w < windows; w++) begin
+      shift_burst(chain_len);
+      capture_window();
+    end
+    shift_burst(chain_len);
+  endtask
+
+  task automatic reset_unit(input int unsigned cycles);
+    rst = 1;
+    repeat (cycles) tick();
+    rst = 0;
+  endtask
+
+  task automatic test_functional();
+    occ_if.func = 1;
+    repeat (40) tick();
+    occ_if.func = 0;
+    repeat (10) tick();
+    for (int n = 0; n < 400; n++) begin
+      occ_if.func = 1'($urandom_range(1));
+      tick();
+    end
+    occ_if.func = 1;
+    repeat (20) tick();
+  endtask
+
+  task automatic test_shift();
+    for (int n = 0; n < 40; n++) begin
+      shift_burst($urandom_range(1, 20));
+      repeat ($urandom_range(0, 5)) tick();
+    end
+  endtask
+
+  task automatic test_capture(input int stagger);
+    for (int n = 0; n < 60; n++) begin
+      cfg_capture_t capture;
+      capture = random_capture();
+      if (stagger >= 0) capture.stagger = 1'(stagger);
+      configure(capture);
+      repeat (2) tick();
+      run_windows($urandom_range(1, 3), $urandom_range(1, 6));
+      repeat (4) tick();
+    end
+  endtask
+
+  task automatic test_capture_sweep();
+    cfg_capture_t capture;
+    for (int stagger = 0; stagger < 2; stagger++) begin
+      for (int mask = 0; mask < 15; mask++) begin
+        for (int pulses = 1; pulses <= MAX_PULSES; pulses++) begin
+          capture = '0;
+          capture.stagger = 1'(stagger);
+          capture.group_mask = 4'(mask);
+          for (int g = 0; g < NUM_GROUPS; g++)
+          capture.pulses[g] = 4'((pulses + g) % MAX_PULSES + 1);
+          configure(capture);
+          repeat (2) tick();
+          run_windows(1, 2);
+          repeat (3) tick();
+        end
+      end
+    end
+  endtask
+
+  // stop at every cycle of the train, including between launch and capture
+  task automatic test_stop();
+    for (int n = 0; n < 80; n++) begin
+      cfg_capture_t capture;
+      int unsigned  length;
+      int unsigned  offset;
+      capture = random_capture();
+      if (n < 8) begin
+        capture.pulses  = {4'd2, 4'd2, 4'd2, 4'd2};
+        capture.stagger = 0;
+      end
+      configure(capture);
+      length = train_length(capture);
+      offset = n < 8 ? 0 : $urandom_range(length + 1);
+      repeat (2) tick();
+      shift_burst(3);
+      tick();
+      occ_if.capture = 1;
+      tick();
+      occ_if.capture = 0;
+      repeat (offset) tick();
+      occ_if.stop = 1;
+      tick();
+      occ_if.stop = 0;
+      repeat (length + 4) tick();
+      shift_burst(2);
+      repeat (3) tick();
+    end
+  endtask
+
+  task automatic test_stop_shift();
+    for (int n = 0; n < 30; n++) begin
+      occ_if.shift = 1;
+      repeat ($urandom_range(1, 8)) tick();
+      occ_if.stop  = 1;
+      occ_if.shift = 0;
+      tick();
+      occ_if.stop = 0;
+      repeat ($urandom_range(0, 4)) tick();
+      occ_if.func = 1;
+      repeat ($urandom_range(1, 5)) tick();
+      occ_if.func = 0;
+      repeat (2) tick();
+    end
+  endtask
+
+  task automatic test_reset();
+    for (int n = 0; n < 30; n++) begin
+      configure(random_capture());
+      repeat (2) tick();
+      fork
+        run_windows(2, 4);
+        begin
+          repeat ($urandom_range(1, 25)) tick();
+          reset_unit($urandom_range(1, 6));
+        end
+      join
+      idle_inputs();
+      repeat (3) tick();
+
+      // request in the first cycle after reset
+      reset_unit(2);
+      if ($urandom_range(1)) shift_burst(3);
+      else occ_if.func = 1;
+      repeat (5) tick();
+      idle_inputs();
+      repeat (3) tick();
+    end
+  endtask
+
+  task automatic select_tester(input bit select, input int unsigned limit);
+    int unsigned waited;
+    occ_if.ate_sel_tst = select;
+    waited = 0;
+    while (occ_if.ate_on_tst != select && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (occ_if.ate_on_tst != select)
+      error($sformatf("ate_on_tst not %0b within %0d cycles of ate_sel_tst", select, limit));
+  endtask
+
+  // the tester half runs from the shift request while the tester clock is selected
+  task automatic test_mux_switch();
+    tester_running = 1;
+    repeat (10) tick();
+    for (int n = 0; n < 12; n++) begin
+      occ_if.func  = 0;
+      occ_if.shift = 1;
+      tick();
+      compare_enable = 0;
+      select_tester(1, 40);
+      repeat ($urandom_range(4, 60)) tick();
+      select_tester(0, 40);
+      repeat (4) tick();
+      compare_enable = 1;
+      occ_if.shift = 0;
+      occ_if.func = 1;
+      repeat ($urandom_range(4, 30)) tick();
+    end
+    $display("tester pulses per group: %0d %0d %0d %0d", tester_pulses[0], tester_pulses[1],
+             tester_pulses[2], tester_pulses[3]);
+    if (tester_pulses[0] == 0)
+      error("no tester pulse reached dom_clk while the tester clock was selected");
+  endtask
+
+  // tester parks clk_tst low in mid-shift, the session ends, then clk_tst restarts
+  task automatic test_tester_park();
+    for (int n = 0; n < 8; n++) begin
+      int unsigned tester_before;
+      occ_if.func = 0;
+      occ_if.shift = 1;
+      tester_running = 1;
+      repeat (4) tick();
+      compare_enable = 0;
+      select_tester(1, 40);
+      repeat ($urandom_range(6, 40)) tick();
+      @(negedge clk_tst);
+      tester_running = 0;
+      repeat ($urandom_range(0, 10)) tick();
+
+      // forced deselect
+      occ_if.stop = 1;
+      occ_if.shift = 0;
+      occ_if.ate_sel_tst = 0;
+      tick();
+      occ_if.stop = 0;
+      select_tester(0, STOP_CYCLES + 40);
+      repeat (3) tick();
+      compare_enable = 1;
+      occ_if.func = 1;
+      tester_before = tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3];
+      repeat ($urandom_range(0, 30)) tick();
+      tester_running = 1;
+      repeat (200) tick();
+      if (tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3] != tester_before)
+        error("tester pulse reached dom_clk after the forced deselect");
+      if (occ_if.ate_on_tst) error("ate_on_tst set again after the tester clock restarted");
+    end
+  endtask
+
+  task automatic test_random(input bit with_reset);
+    for (int n = 0; n < 40; n++) begin
+      configure(random_capture());
+      repeat (2) tick();
+      case ($urandom_range(
+          with_reset ? 4 : 3
+      ))
+        0: begin
+          occ_if.func = 1;
+          repeat ($urandom_range(1, 20)) tick();
+          occ_if.func = 0;
+        end
+        1: run_windows($urandom_range(1, 4), $urandom_range(1, 10));
+        2: begin
+          fork
+            run_windows(3, 3);
+            begin
+              repeat ($urandom_range(1, 30)) tick();
+              occ_if.stop = 1;
+              tick();
+              occ_if.stop = 0;
+            end
+          join
+        end
+        3: shift_burst($urandom_range(1, 30));
+        default: begin
+          fork
+            run_windows(2, 5);
+            begin
+              repeat ($urandom_range(1, 30)) tick();
+              reset_unit($urandom_range(1, 3));
+            end
+          join
+        end
+      endcase
+      idle_inputs();
+      repeat ($urandom_range(0, 4)) tick();
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    compare_enable = 0;
+    tester_running = 0;
+    trains = 0;
+    trains_busy_seen = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    verbose = $test$plusargs("verbose");
+    tester_offset = 2000 + $urandom_range(SYS_PERIOD - 4000) + SYS_PERIOD * $urandom_range(1);
+    ctrl_if.cfg = '0;
+    ctrl_if.cfg.session = CFG_SESSION_RESET;
+    ctrl_if.cfg.capture = CFG_CAPTURE_RESET;
+    ctrl_if.cfg.qch = CFG_QCH_RESET;
+    occ_if.ate_sel_tst = 0;
+    idle_inputs();
+    rst = 1;
+    rst_tst_n = 0;
+    repeat (3) tick();
+    rst_tst_n = 1;
+    rst = 0;
+    repeat (3) tick();
+    compare_enable = 1;
+
+    case (test_name)
+      "functional": test_functional();
+      "shift": test_shift();
+      "capture_together": test_capture(0);
+      "capture_stagger": test_capture(1);
+      "capture_sweep": test_capture_sweep();
+      "stop": test_stop();
+      "stop_shift": test_stop_shift();
+      "reset": test_reset();
+      "mux_switch": test_mux_switch();
+      "tester_park": test_tester_park();
+      "random": test_random(1);
+      "random_noreset": test_random(0);
+      default: error($sformatf("unknown test %s", test_name));
+    endcase
+
+    idle_inputs();
+    repeat (8) tick();
+    if (occ_if.train_busy) error("train_busy high while idle");
+    if (trains > 0 && trains_busy_seen == 0) error("train_busy never seen during a capture train");
+    $display("compared pulses per group: %0d %0d %0d %0d, trains %0d", compared_pulses[0],
+             compared_pulses[1], compared_pulses[2], compared_pulses[3], trains);
+    if (compared_pulses[0] + compared_pulses[1] + compared_pulses[2] + compared_pulses[3] == 0)
+      error("no pulse compared");
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(SYS_PERIOD) * 400000);
+    $display("error: cycle watchdog");
+    $display("FAIL %s (cycle watchdog)", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# Builds and runs one unit bench: dv/unit/run.sh UNIT [--build-only] [test ...]
+# Tests come from dv/unit/UNIT/tests.txt; failures listed in dv/known_issues.txt
+# are reported as known and do not fail the run.
+set -u
+cd "$(dirname "$0")/../.."
+unit=$1
+shift
+rtl=${RTL_DIR:-rtl}
+build="${BUILD:-build}/unit/$unit"
+mkdir -p "$build"
+
+# bench sources and the checkers bound into it
+sources=("$rtl/wtn_pkg.sv" "$rtl/wtn_tables_pkg.sv" "$rtl"/wtn_*_if.sv)
+cflags=()
+case $unit in
+  occ)
+    checkers=(wtn_occ_chk wtn_sync_chk)
+    bench=(dv/unit/occ/occ_tb.sv)
+    ;;
+  seq)
+    checkers=(wtn_seq_chk wtn_qch_chk wtn_xctl_chk)
+    bench=(dv/unit/seq/seq_tb.sv)
+    # the bench's c++ takes four times as long to build at -Os
+    cflags=(-CFLAGS -O0)
+    ;;
+  gold)
+    checkers=(wtn_gold_chk)
+    bench=(dv/unit/gold/gold_otp_pkg.sv dv/unit/gold/gold_otp.sv dv/unit/gold/gold_tb.sv)
+    ;;
+  *)
+    echo "unknown unit $unit"
+    exit 2
+    ;;
+esac
+for checker in "${checkers[@]}"; do
+  sources+=("$rtl/chk/$checker.sv")
+done
+
+if ! verilator --binary -j 0 "${cflags[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --timescale 1ps/1ps --top-module "${unit}_tb" -y "$rtl" -y "$rtl/chk" +libext+.sv \
+    -Mdir "$build/obj" -o "${unit}_tb" "${sources[@]}" "${bench[@]}" >"$build/build.log" 2>&1; then
+  tail -20 "$build/build.log"
+  echo "build failed, see $build/build.log"
+  exit 1
+fi
+if [[ ${1:-} == --build-only ]]; then
+  exit 0
+fi
+
+selected=("$@")
+passed=0
+failed=0
+known=0
+while read -r name seed; do
+  if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" $name "* ]]; then
+    continue
+  fi
+  args=(+test="$name" +seed="$seed")
+  if [[ $unit == gold ]]; then
+    python3 dv/unit/gold/otp_image.py --seed "$seed" --out "$build/otp_$seed.hex"
+    args+=(+image="$build/otp_$seed.hex")
+  fi
+  log="$build/${name}_$seed.log"
+  timeout 600 "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1
+  if grep -q "^PASS $name" "$log"; then
+    passed=$((passed + 1))
+  elif grep -q "^unit-$unit $name " dv/known_issues.txt; then
+    known=$((known + 1))
+    echo "KNOWN FAIL $name seed $seed: $(grep -m1 "^unit-$unit $name " dv/known_issues.txt | cut -d' ' -f3-)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name seed $seed, see $log"
+    grep -m 5 "error" "$log"
+  fi
+done <"dv/unit/$unit/tests.txt"
+[[ $known -gt 0 ]] && echo "$known known failures, listed in dv/known_issues.txt"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

@@ -1,0 +1,2014 @@
+`timescale 1ps / 1ps
+
+module seq_tb;
+  import wtn_pkg::*;
+
+  localparam int unsigned HIGH_TIME = 7812;
+  localparam int unsigned LOW_TIME = 7813;
+  localparam int unsigned RING = 64;
+
+  logic clk;
+  logic rst;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
+  logic qreq_n;
+  logic dom_rst_n;
+  logic dom_se;
+  logic dom_test_mode;
+  logic dom_iso_en;
+  logic dom_hold_en;
+  logic dom_mem_bypass;
+
+  wtn_ctrl_if ctrl_if ();
+  wtn_gold_if gold_if ();
+  wtn_prpg_if prpg_if ();
+  wtn_misr_if misr_if ();
+  wtn_occ_if occ_if ();
+  wtn_qch_if qch_if ();
+  wtn_xctl_if xctl_if ();
+  wtn_mask_if mask_if ();
+
+  wtn_seq u_seq (
+      .clk(clk),
+      .rst(rst),
+      .ctrl(ctrl_if),
+      .gold(gold_if),
+      .prpg(prpg_if),
+      .misr(misr_if),
+      .occ(occ_if),
+      .qch(qch_if),
+      .xctl(xctl_if),
+      .dom_se(dom_se)
+  );
+
+  wtn_qch u_qch (
+      .clk(clk),
+      .rst(rst),
+      .ctrl(ctrl_if),
+      .qch(qch_if),
+      .xctl(xctl_if),
+      .qaccept_n(qaccept_n),
+      .qdeny(qdeny),
+      .qactive(qactive),
+      .qreq_n(qreq_n),
+      .dom_rst_n(dom_rst_n)
+  );
+
+  wtn_xctl u_xctl (
+      .clk(clk),
+      .rst(rst),
+      .ctrl(ctrl_if),
+      .xctl(xctl_if),
+      .mask(mask_if),
+      .dom_test_mode(dom_test_mode),
+      .dom_iso_en(dom_iso_en),
+      .dom_hold_en(dom_hold_en),
+      .dom_mem_bypass(dom_mem_bypass)
+  );
+
+  initial begin
+    clk = 0;
+    forever begin
+      #LOW_TIME clk = 1;
+      #HIGH_TIME clk = 0;
+    end
+  end
+
+  int unsigned cycle;
+  int unsigned errors;
+  string test_name;
+  bit verbose;
+  bit strict_abort_unload;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40) $display("[%0d] error: %s", cycle, text);
+  endtask
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // per-edge trace of the sampled block outputs
+  typedef struct packed {
+    logic rst;
+    logic cmd_valid;
+    logic cmd_done;
+    logic cmd_refused;
+    logic prpg_load;
+    logic prpg_shift;
+    logic misr_load;
+    logic unload;
+    logic pattern_last;
+    logic interval_last;
+    logic slice_last;
+    logic func;
+    logic shift;
+    logic capture;
+    logic stop;
+    logic [NUM_GROUPS-1:0] pulse;
+    logic dom_se;
+    logic dom_rst_n;
+    logic test_mode;
+    logic iso;
+    logic hold;
+    logic bypass;
+    logic qreq_n;
+    logic qaccept_n;
+    logic qdeny;
+    logic qactive;
+    logic fetch;
+    logic [SLICE_W-1:0] fetch_slice;
+    logic consume;
+    logic cancel;
+    logic ev_done;
+    logic ev_err;
+    logic ev_fault_det;
+    logic ev_fault_inf;
+    logic busy;
+    logic done;
+    logic pass;
+    logic fail;
+    logic aborted;
+    logic ready;
+    logic wake_seen;
+    logic [3:0] phase;
+    logic [3:0] err_code;
+    logic [SLICE_W-1:0] err_slice;
+    logic [COUNT_W-1:0] predict;
+    logic [COUNT_W-1:0] cycles;
+    logic [MAX_SLICES-1:0] fail_map;
+    logic mask_match;
+    logic load_match;
+    logic int_start;
+    logic int_consume;
+    logic interval_compare;
+    logic diag_pending;
+    logic diag_session;
+    logic ev_diag;
+    diag_t diag;
+  } trace_t;
+
+  trace_t trace[$];
+
+  // gold stub
+  typedef struct {
+    int slice;
+    int unsigned ready_at;
+    bit error;
+    bit reported;
+  } stub_entry_t;
+
+  stub_entry_t stub_queue[$];
+  logic [LFSR_WIDTH-1:0] seed_of[MAX_SLICES];
+  logic [NUM_CHAINS-1:0] mask_of[MAX_SLICES];
+  logic [LFSR_WIDTH-1:0] golden_of[MAX_SLICES];
+  bit plan_record_error[MAX_SLICES];
+  int unsigned plan_record_late[MAX_SLICES];
+  bit plan_fail[MAX_SLICES];
+  int unsigned stub_latency;
+  int unsigned stub_last_ready;
+  bit stub_otp_open;
+
+  // interval stream stub
+  bit stream_active;
+  int stream_slice;
+  int unsigned stream_total;
+  int unsigned stream_fetched;
+  int unsigned stream_head;
+  int unsigned stream_last_ready;
+  int unsigned stream_ready_at[$];
+  int unsigned stream_latency;
+  int plan_fail_interval;
+
+  function automatic logic [LFSR_WIDTH-1:0] interval_value(input int slice, input int unsigned k);
+    return golden_of[slice] ^ (64'h9E37_79B9_7F4A_7C15 * 64'(k + 1));
+  endfunction
+
+  // misr stub
+  int unsigned interval_index;
+  int unsigned interval_due[$];
+  bit interval_due_fail[$];
+  int unsigned interval_sig_check_until;
+  logic [LFSR_WIDTH-1:0] interval_sig_expected;
+  int loaded_slice;
+  int unsigned final_due;
+  bit final_pending;
+
+  // occ reference: pulses at future edges from the strobes
+  bit future_pulse[NUM_GROUPS][RING];
+  logic [NUM_CHAINS-1:0] expected_mask;
+
+  function automatic bit train_pulse(input cfg_capture_t capture, input int unsigned g,
+                                     input int unsigned t);
+    int unsigned length;
+    int unsigned start;
+    length = train_length(capture);
+    if (capture.group_mask[g] || t >= length) return 0;
+    if (!capture.stagger) return t >= length - capture.pulses[g];
+    start = 0;
+    for (int h = 0; h < g; h++) if (!capture.group_mask[h]) start += capture.pulses[h];
+    return t >= start && t < start + capture.pulses[g];
+  endfunction
+
+  always @(posedge clk) begin
+    trace_t entry;
+    int n;
+    n = cycle;
+    entry = '0;
+
+    // occ reference
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      entry.pulse[g] = future_pulse[g][n%RING];
+      future_pulse[g][n%RING] = 0;
+    end
+    if (rst) begin
+      for (int g = 0; g < NUM_GROUPS; g++) future_pulse[g][(n+1)%RING] = 1;
+    end else begin
+      if (occ_if.stop)
+        for (int g = 0; g < NUM_GROUPS; g++)
+        for (int e = n + 1; e < n + RING / 2; e++) future_pulse[g][e%RING] = 0;
+      if ((occ_if.func || occ_if.shift) && !occ_if.stop)
+        for (int g = 0; g < NUM_GROUPS; g++) future_pulse[g][(n+1)%RING] = 1;
+      if (occ_if.capture && !occ_if.stop)
+        for (int t = 0; t < train_length(ctrl_if.cfg.capture); t++)
+        for (int g = 0; g < NUM_GROUPS; g++)
+        if (train_pulse(ctrl_if.cfg.capture, g, t)) future_pulse[g][(n+1+t)%RING] = 1;
+    end
+
+    entry.rst = rst;
+    entry.cmd_valid = ctrl_if.cmd_valid;
+    entry.cmd_done = ctrl_if.cmd_done;
+    entry.cmd_refused = ctrl_if.cmd_refused;
+    entry.prpg_load = prpg_if.load;
+    entry.prpg_shift = prpg_if.shift;
+    entry.misr_load = misr_if.load;
+    entry.unload = misr_if.unload;
+    entry.pattern_last = misr_if.pattern_last;
+    entry.interval_last = misr_if.interval_last;
+    entry.slice_last = misr_if.slice_last;
+    entry.func = occ_if.func;
+    entry.shift = occ_if.shift;
+    entry.capture = occ_if.capture;
+    entry.stop = occ_if.stop;
+    entry.dom_se = dom_se;
+    entry.dom_rst_n = dom_rst_n;
+    entry.test_mode = dom_test_mode;
+    entry.iso = dom_iso_en;
+    entry.hold = dom_hold_en;
+    entry.bypass = dom_mem_bypass;
+    entry.qreq_n = qreq_n;
+    entry.qaccept_n = qaccept_n;
+    entry.qdeny = qdeny;
+    entry.qactive = qactive;
+    entry.fetch = gold_if.fetch;
+    entry.fetch_slice = gold_if.fetch_slice;
+    entry.consume = gold_if.consume;
+    entry.cancel = gold_if.cancel;
+    entry.ev_done = ctrl_if.ev_done;
+    entry.ev_err = ctrl_if.ev_err;
+    entry.ev_fault_det = ctrl_if.ev_fault_det;
+    entry.ev_fault_inf = ctrl_if.ev_fault_inf;
+    entry.busy = ctrl_if.status.busy;
+    entry.done = ctrl_if.status.done;
+    entry.pass = ctrl_if.status.pass;
+    entry.fail = ctrl_if.status.fail;
+    entry.aborted = ctrl_if.status.aborted;
+    entry.ready = ctrl_if.status.ready;
+    entry.wake_seen = ctrl_if.status.wake_seen;
+    entry.phase = ctrl_if.status.phase;
+    entry.err_code = ctrl_if.err.code;
+    entry.err_slice = ctrl_if.err.slice;
+    entry.predict = ctrl_if.predict;
+    entry.cycles = ctrl_if.cycles;
+    entry.fail_map = ctrl_if.fail_map;
+    entry.mask_match = (mask_if.chain_mask == expected_mask);
+    entry.load_match = 1;
+    entry.int_start = gold_if.int_start;
+    entry.int_consume = gold_if.int_consume;
+    entry.interval_compare = misr_if.interval_compare;
+    entry.diag_pending = ctrl_if.status.diag_pending;
+    entry.diag_session = ctrl_if.status.diag_session;
+    entry.ev_diag = ctrl_if.ev_diag;
+    entry.diag = ctrl_if.diag;
+
+    // slice load against the stub head
+    if (prpg_if.load || misr_if.load) begin
+      if (!gold_if.rec_ready || gold_if.rec_error) begin
+        entry.load_match = 0;
+      end else begin
+        if (prpg_if.load && prpg_if.seed != gold_if.rec_seed) entry.load_match = 0;
+        if (misr_if.load && misr_if.golden != gold_if.rec_golden) entry.load_match = 0;
+        if (prpg_if.load != misr_if.load) entry.load_match = 0;
+        expected_mask = gold_if.rec_mask;
+        loaded_slice  = gold_if.rec_slice;
+      end
+    end
+    trace.push_back(entry);
+
+    // gold stub state
+    if (gold_if.cancel) stub_queue.delete();
+    if (gold_if.consume && stub_queue.size() > 0) stub_queue.pop_front();
+    if (gold_if.fetch) begin
+      stub_entry_t request;
+      request.slice = gold_if.fetch_slice;
+      request.ready_at = (n > stub_last_ready ? n : stub_last_ready) + stub_latency +
+          plan_record_late[gold_if.fetch_slice];
+      request.error = plan_record_error[gold_if.fetch_slice];
+      request.reported = 0;
+      stub_last_ready = request.ready_at;
+      stub_queue.push_back(request);
+    end
+    gold_if.err_now <= 0;
+    if (stub_queue.size() > 0 && stub_queue[0].ready_at <= n + 1) begin
+      gold_if.rec_ready  <= 1;
+      gold_if.rec_error  <= stub_queue[0].error;
+      gold_if.rec_slice  <= SLICE_W'(stub_queue[0].slice);
+      gold_if.rec_seed   <= seed_of[stub_queue[0].slice];
+      gold_if.rec_mask   <= mask_of[stub_queue[0].slice];
+      gold_if.rec_golden <= golden_of[stub_queue[0].slice];
+      if (stub_queue[0].error && !stub_queue[0].reported) begin
+        stub_queue[0].reported = 1;
+        gold_if.err_now   <= 1;
+        gold_if.err_slice <= SLICE_W'(stub_queue[0].slice);
+      end
+    end else begin
+      gold_if.rec_ready <= 0;
+      gold_if.rec_error <= 0;
+    end
+    gold_if.busy <= stub_queue.size() > 0 && stub_queue[stub_queue.size()-1].ready_at > n + 1;
+    gold_if.otp_open <= stub_otp_open;
+
+    // misr stub: final result registered two edges after slice_last
+    misr_if.final_done <= 0;
+    misr_if.final_fail <= 0;
+    if (misr_if.slice_last) begin
+      final_pending = 1;
+      final_due = n + 2;
+    end
+    if (final_pending && n == final_due) begin
+      final_pending = 0;
+      misr_if.final_done <= 1;
+      misr_if.final_fail <= plan_fail[loaded_slice];
+    end
+
+    // interval stream stub, two records ahead
+    if (gold_if.int_start) begin
+      stream_active = 1;
+      stream_slice = gold_if.int_slice;
+      stream_total = gold_if.int_count;
+      stream_fetched = 0;
+      stream_head = 0;
+      stream_ready_at.delete();
+      stream_last_ready = n;
+    end
+    if (gold_if.int_consume && stream_ready_at.size() > 0) begin
+      stream_ready_at.pop_front();
+      stream_head++;
+    end
+    if (gold_if.cancel) begin
+      stream_active = 0;
+      stream_ready_at.delete();
+    end
+    while (stream_active && stream_ready_at.size() < 2 && stream_fetched < stream_total) begin
+      stream_last_ready = (n > stream_last_ready ? n : stream_last_ready) + stream_latency;
+      stream_ready_at.push_back(stream_last_ready);
+      stream_fetched++;
+    end
+    gold_if.int_ready <= stream_ready_at.size() > 0 && stream_ready_at[0] <= n + 1;
+    gold_if.int_error <= 0;
+    gold_if.int_sig   <= interval_value(stream_slice, stream_head);
+
+    // interval compare in the misr stub
+    if (misr_if.load) interval_index = 0;
+    misr_if.interval_done <= 0;
+    misr_if.interval_fail <= 0;
+    if (n <= interval_sig_check_until && misr_if.interval_sig != interval_sig_expected)
+      error(
+          $sformatf(
+          "interval_sig %h at edge %0d, expected %h", misr_if.interval_sig, n, interval_sig_expected
+          ));
+    if (misr_if.interval_last && misr_if.interval_compare) begin
+      interval_sig_expected = interval_value(loaded_slice, interval_index);
+      interval_sig_check_until = n + 2;
+      if (misr_if.interval_sig != interval_sig_expected)
+        error($sformatf(
+              "interval_sig %h at interval_last %0d, expected %h",
+              misr_if.interval_sig,
+              n,
+              interval_sig_expected
+              ));
+      interval_due.push_back(n + 2);
+      interval_due_fail.push_back(plan_fail_interval == int'(interval_index));
+    end
+    if (misr_if.interval_last) interval_index++;
+    if (interval_due.size() > 0 && interval_due[0] == n) begin
+      misr_if.interval_done <= 1;
+      misr_if.interval_fail <= interval_due_fail[0];
+      interval_due.pop_front();
+      interval_due_fail.pop_front();
+    end
+
+    if (rst) begin
+      stub_queue.delete();
+      final_pending = 0;
+      stream_active = 0;
+      stream_ready_at.delete();
+      interval_due.delete();
+      interval_due_fail.delete();
+    end
+  end
+
+  // q-channel device
+  int unsigned deny_count;
+  int unsigned accept_delay_max;
+  int unsigned release_delay_min;
+  int unsigned release_delay_max;
+  bit device_silent;
+  bit device_enable;
+  bit answered;
+
+  initial begin
+    qaccept_n = 1;
+    qdeny = 0;
+    qactive = 0;
+    forever begin
+      tick();
+      if (device_enable && !qreq_n && qaccept_n && !qdeny && !device_silent) begin
+        repeat ($urandom_range(accept_delay_max)) tick();
+        if (!device_enable) continue;
+        if (deny_count > 0) begin
+          deny_count--;
+          qdeny = 1;
+          while (!qreq_n && device_enable) tick();
+          repeat ($urandom_range(1, 8)) tick();
+          qdeny = 0;
+        end else begin
+          qaccept_n = 0;
+          while (!qreq_n && device_enable) tick();
+          repeat ($urandom_range(release_delay_min, release_delay_max)) tick();
+          qaccept_n = 1;
+        end
+      end
+    end
+  end
+
+  // q-channel protocol: no rise of qreq_n before an answer
+  logic previous_qreq_n;
+
+  always @(posedge clk) begin
+    previous_qreq_n <= qreq_n;
+    if (!rst) begin
+      if (!qaccept_n || qdeny) answered <= 1;
+      if (previous_qreq_n && !qreq_n) answered <= 0;
+      if (!previous_qreq_n && qreq_n && !answered && qaccept_n && !qdeny)
+        error("qreq_n rose before the device answered");
+    end else begin
+      answered <= 1;
+    end
+  end
+
+  // commands
+  int unsigned command_edge;
+  bit command_refused;
+
+  task automatic command(input cmd_op_e op, input int slice);
+    int unsigned waited;
+    ctrl_if.cmd_valid = 1;
+    ctrl_if.cmd.op = op;
+    ctrl_if.cmd.slice = SLICE_W'(slice);
+    #1;
+    waited = 0;
+    while (!ctrl_if.cmd_done && waited < 64) begin
+      tick();
+      waited++;
+    end
+    command_edge = cycle;
+    command_refused = ctrl_if.cmd_refused;
+    if (waited > CMD_MAX_WAIT) error($sformatf("%s answered after %0d cycles", op.name(), waited));
+    tick();
+    ctrl_if.cmd_valid = 0;
+    ctrl_if.cmd.op = CMD_NOP;
+    if (ctrl_if.cmd_done) error("cmd_done longer than one cycle");
+  endtask
+
+  // configuration
+  task automatic default_config();
+    ctrl_if.cfg = '0;
+    ctrl_if.cfg.session = CFG_SESSION_RESET;
+    ctrl_if.cfg.capture = CFG_CAPTURE_RESET;
+    ctrl_if.cfg.qch = CFG_QCH_RESET;
+    ctrl_if.cfg.qtimeout = CFG_QTIMEOUT_RESET;
+    ctrl_if.cfg.otp = CFG_OTP_RESET;
+    ctrl_if.cfg.otp.retries = 0;
+    ctrl_if.cfg.otp.pready_timeout = 1;
+  endtask
+
+  function automatic cfg_capture_t random_capture();
+    cfg_capture_t capture;
+    capture = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) capture.pulses[g] = 4'($urandom_range(1, 4));
+    do capture.group_mask = 4'($urandom_range(15)); while (capture.group_mask == 4'hF);
+    capture.stagger = 1'($urandom_range(1));
+    return capture;
+  endfunction
+
+  task automatic random_config(input int unsigned max_slices, input int unsigned max_pats,
+                               input int unsigned max_len);
+    default_config();
+    ctrl_if.cfg.session.mode = $urandom_range(1) ? MODE_KEYON : MODE_SLICE;
+    ctrl_if.cfg.session.slices = SLICES_W'($urandom_range(1, max_slices));
+    ctrl_if.cfg.session.pats = PATS_W'(16 * $urandom_range(1, max_pats / 16));
+    ctrl_if.cfg.session.chain_len = LEN_W'($urandom_range(1, max_len));
+    ctrl_if.cfg.capture = random_capture();
+    ctrl_if.cfg.qch.reset_hold = 8'($urandom_range(1, 24));
+    ctrl_if.cfg.qch.retry_wait = 8'($urandom_range(0, 20));
+  endtask
+
+  // independent prediction
+  function automatic int unsigned predict_of(input int unsigned slices);
+    int unsigned pats;
+    int unsigned length;
+    int unsigned window;
+    pats   = ctrl_if.cfg.session.pats;
+    length = ctrl_if.cfg.session.chain_len;
+    window = train_length(ctrl_if.cfg.capture) + 4;
+    return 5 + slices * ((pats + 1) * length + pats * window + 4) + 10 + ctrl_if.cfg.qch.reset_hold;
+  endfunction
+
+  // session plan and checker
+  typedef struct {
+    int slices[$];
+    bit keyon;
+    int unsigned run_edge;
+    int abort_edge;
+    int stop_slice;
+    int otp_slice_position;
+    bit expect_start;
+    bit diag;
+  } plan_t;
+
+  plan_t plan;
+
+  function automatic int first_edge_after(input int unsigned from, input int unsigned to,
+                                          input int field);
+    for (int unsigned n = from; n < to && n < trace.size(); n++) begin
+      case (field)
+        0: if (!trace[n].qaccept_n) return n;
+        1: if (trace[n].qreq_n == 0) return n;
+        2: if (trace[n].ev_done) return n;
+        3: if (trace[n].qactive) return n;
+        default: ;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  // an abort before the accept: the session ends at edge 2 with nothing changed on the domain
+  task automatic check_cancelled(input int origin, input int abort_rel);
+    if (verbose) $display("cancelled session origin %0d abort %0d", origin, abort_rel);
+    for (int r = -2; r <= 6; r++) begin
+      trace_t t;
+      string  where;
+      t = trace[origin+r];
+      where = $sformatf("cancelled session edge %0d (abort at %0d)", r, abort_rel);
+      if (t.pulse != '1) error($sformatf("%s pulses %b", where, t.pulse));
+      if (t.dom_se || t.test_mode || t.iso || t.hold || t.bypass || !t.dom_rst_n)
+        error($sformatf("%s domain outputs changed", where));
+      if (r >= 0 && t.qreq_n != (r >= 3)) error($sformatf("%s qreq_n %0b", where, t.qreq_n));
+      if (t.ev_done != (r == 2)) error($sformatf("%s ev_done %0b", where, t.ev_done));
+      if (r >= 3 && t.cycles != 2) error($sformatf("%s CYCLES %0d", where, t.cycles));
+      if (r >= 3 && t.predict != 2) error($sformatf("%s PREDICT %0d", where, t.predict));
+      if (r >= 3 && !t.aborted) error($sformatf("%s STATUS.ABORTED clear", where));
+    end
+  endtask
+
+  // a session that ended before edge 0
+  task automatic check_no_start(input bit expect_aborted, input bit expect_cancel);
+    bit done_seen;
+    bit cancel_seen;
+    trace_t last_entry;
+    done_seen   = 0;
+    cancel_seen = 0;
+    for (int n = plan.run_edge; n < trace.size(); n++) begin
+      if (trace[n].ev_done) done_seen = 1;
+      if (trace[n].cancel) cancel_seen = 1;
+      if (n > plan.run_edge + 1 && trace[n].pulse != '1)
+        error($sformatf("edge %0d pulses %b before the accept", n, trace[n].pulse));
+      if (trace[n].dom_se || trace[n].test_mode || trace[n].iso || !trace[n].dom_rst_n)
+        error($sformatf("edge %0d domain outputs changed without an accept", n));
+    end
+    last_entry = trace[trace.size()-1];
+    if (!done_seen) error("no ev_done for a session that ended before the accept");
+    if (last_entry.predict != 0 || last_entry.cycles != 0)
+      error($sformatf("PREDICT %0d CYCLES %0d, expected 0", last_entry.predict, last_entry.cycles));
+    if (last_entry.aborted != expect_aborted)
+      error($sformatf("STATUS.ABORTED %0b", last_entry.aborted));
+    if (expect_cancel && !cancel_seen) error("no cancel to the record fetch");
+    if (last_entry.busy) error("still busy");
+  endtask
+
+  // checks one LBIST session that reached edge 0, from the trace
+  task automatic check_session(input int unsigned stop_at);
+    int origin;
+    int unsigned count;
+    int unsigned pats;
+    int unsigned length;
+    int unsigned train;
+    int unsigned window;
+    int unsigned hold;
+    int unsigned slice_span;
+    int slice_load[$];
+    int natural_exit;
+    int exit_edge;
+    int end_edge;
+    int abort_rel;
+    int loaded;
+    bit any_fail;
+    bit aborted;
+    bit otp_stop;
+    int unsigned shifts;
+    int unsigned shift_index;
+    cfg_capture_t capture;
+    int mismatches;
+
+    capture = ctrl_if.cfg.capture;
+    pats = ctrl_if.cfg.session.pats;
+    length = ctrl_if.cfg.session.chain_len;
+    train = train_length(capture);
+    window = train + 4;
+    hold = ctrl_if.cfg.qch.reset_hold;
+    count = plan.slices.size();
+    slice_span = (pats + 1) * length + pats * window;
+
+    origin = first_edge_after(plan.run_edge, stop_at, 0);
+    if (origin < 0) begin
+      error("no accept seen for the session");
+      return;
+    end
+    if (plan.abort_edge >= 0 && plan.abort_edge - origin <= 1) begin
+      check_cancelled(origin, plan.abort_edge - origin);
+      return;
+    end
+
+    // timeline in edges from the origin
+    for (int k = 0; k < count; k++) slice_load.push_back(5 + k * (slice_span + 4));
+    natural_exit = slice_load[count-1] + slice_span + 4;
+    exit_edge = natural_exit;
+    any_fail = 0;
+    otp_stop = 0;
+    for (int k = 0; k < count; k++) begin
+      if (plan.otp_slice_position == k && k > 0 && slice_load[k] < exit_edge) begin
+        exit_edge = slice_load[k];
+        otp_stop  = 1;
+      end
+      if (plan_fail[plan.slices[k]] && slice_load[k] + slice_span < exit_edge) begin
+        any_fail = 1;
+        if (ctrl_if.cfg.session.stop_on_fail && slice_load[k] + slice_span + 4 < exit_edge)
+          exit_edge = slice_load[k] + slice_span + 4;
+      end
+    end
+    aborted   = 0;
+    abort_rel = plan.abort_edge >= 0 ? plan.abort_edge - origin : -1000;
+    if (plan.abort_edge >= 0 && abort_rel >= 2 && abort_rel < exit_edge) begin
+      if (abort_rel + 2 < exit_edge) begin
+        exit_edge = abort_rel + 2;
+        aborted   = 1;
+      end
+    end
+    end_edge = exit_edge + 10 + hold;
+    if (verbose)
+      $display(
+          "session origin %0d exit %0d end %0d (natural %0d) abort %0d: slices %0d P %0d C %0d T %0d RESET_HOLD %0d",
+          origin,
+          exit_edge,
+          end_edge,
+          natural_exit,
+          abort_rel,
+          count,
+          pats,
+          length,
+          train,
+          hold
+      );
+    if (origin + end_edge + 4 >= trace.size()) begin
+      error($sformatf("trace too short for a session ending at %0d", origin + end_edge));
+      return;
+    end
+
+    // per-edge comparison
+    mismatches = 0;
+    loaded = -1;
+    shift_index = 0;
+    shifts = 0;
+    for (int r = -2; r <= end_edge + 3; r++) begin
+      trace_t t;
+      trace_t previous;
+      bit want_pulse[NUM_GROUPS];
+      bit want_se;
+      bit want_controls;
+      bit want_unload;
+      bit want_pattern_last;
+      bit want_interval_last;
+      bit want_slice_last;
+      bit shift_edge;
+      int k;
+      int offset;
+      string where;
+
+      t = trace[origin+r];
+      previous = trace[origin+r-1];
+      where = $sformatf("edge %0d (abs %0d)", r, origin + r);
+
+      // slice and window position
+      k = -1;
+      for (int m = 0; m < count; m++)
+      if (r > slice_load[m] && r <= slice_load[m] + slice_span && slice_load[m] < exit_edge) k = m;
+      shift_edge = 0;
+      want_unload = 0;
+      want_pattern_last = 0;
+      want_interval_last = 0;
+      want_slice_last = 0;
+      for (int g = 0; g < NUM_GROUPS; g++) want_pulse[g] = 0;
+      if (k >= 0 && r <= exit_edge) begin
+        int unsigned w;
+        int unsigned position;
+        offset = r - slice_load[k] - 1;
+        w = offset / (length + window);
+        position = offset % (length + window);
+        if (position < length) begin
+          shift_edge = 1;
+          for (int g = 0; g < NUM_GROUPS; g++) want_pulse[g] = 1;
+          if (w >= 1) begin
+            want_unload = 1;
+            want_pattern_last = (position == length - 1);
+            want_interval_last = want_pattern_last && (w % INTERVAL_PATS == 0);
+            want_slice_last = want_pattern_last && (w == pats);
+          end
+        end else if (position >= length + 2 && position < length + 2 + train) begin
+          for (int g = 0; g < NUM_GROUPS; g++)
+          want_pulse[g] = train_pulse(capture, g, position - length - 2);
+        end
+      end
+      if (r <= 2 || r >= exit_edge + 3) for (int g = 0; g < NUM_GROUPS; g++) want_pulse[g] = 1;
+
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (t.pulse[g] != want_pulse[g] && mismatches < 12) begin
+          mismatches++;
+          error($sformatf(
+                "%s group %0d pulse %0b, expected %0b", where, g, t.pulse[g], want_pulse[g]));
+        end
+      end
+
+      // scan enable after edge r-1
+      want_se = 0;
+      if (r - 1 >= 3 && r - 1 < exit_edge) begin
+        want_se = 1;
+        for (int m = 0; m < count; m++) begin
+          if (r - 1 > slice_load[m] && r - 1 <= slice_load[m] + slice_span) begin
+            int unsigned w;
+            int unsigned position;
+            w = (r - 2 - slice_load[m]) / (length + window);
+            position = (r - 2 - slice_load[m]) % (length + window);
+
+            // low from the last shift edge a of a window through a+1+T
+            if (w < pats && position >= length - 1 && position <= length + train) want_se = 0;
+          end
+        end
+      end
+      if (t.dom_se != want_se && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("%s dom_se %0b, expected %0b", where, t.dom_se, want_se));
+      end
+
+      want_controls = (r - 1 >= 2 && r - 1 < exit_edge + 10);
+      if ({t.test_mode, t.iso, t.hold, t.bypass} != {4{want_controls}} && mismatches < 12) begin
+        mismatches++;
+        error($sformatf(
+              "%s test_mode/iso/hold/bypass %b, expected %0b",
+              where,
+              {
+                t.test_mode, t.iso, t.hold, t.bypass
+              },
+              want_controls
+              ));
+      end
+      if (t.dom_rst_n != !(r - 1 >= exit_edge + 2 && r - 1 < end_edge) && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("%s dom_rst_n %0b", where, t.dom_rst_n));
+      end
+      if (r >= 0 && t.qreq_n != (r - 1 >= end_edge) && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("%s qreq_n %0b", where, t.qreq_n));
+      end
+
+      // scan strobes; the specification takes no unload from the shift at an
+      // abort's x0, which its own test checks
+      if (aborted && r == exit_edge) begin
+        want_unload = strict_abort_unload ? 1'b0 : t.unload;
+        want_pattern_last = strict_abort_unload ? 1'b0 : t.pattern_last;
+        want_interval_last = strict_abort_unload ? 1'b0 : t.interval_last;
+        want_slice_last = strict_abort_unload ? 1'b0 : t.slice_last;
+      end
+      if ((t.unload != want_unload || t.pattern_last != want_pattern_last || t.slice_last != want_slice_last) &&
+          mismatches < 12) begin
+        mismatches++;
+        error($sformatf(
+              "%s unload/pattern_last/slice_last %b, expected %b",
+              where,
+              {
+                t.unload, t.pattern_last, t.slice_last
+              },
+              {
+                want_unload, want_pattern_last, want_slice_last
+              }
+              ));
+      end
+      if (t.interval_last != want_interval_last && mismatches < 12) begin
+        mismatches++;
+        error($sformatf(
+              "%s interval_last %0b, expected %0b", where, t.interval_last, want_interval_last));
+      end
+      for (int m = 0; m < count; m++) begin
+        if (r == slice_load[m] && slice_load[m] < exit_edge) begin
+          if (!t.prpg_load || !t.misr_load)
+            error($sformatf("%s no slice load of slice %0d", where, plan.slices[m]));
+          else if (!t.load_match)
+            error($sformatf("%s slice load data differ from the record set", where));
+          if (!t.consume) error($sformatf("%s record set not consumed at the slice load", where));
+          loaded = m;
+          shift_index = 0;
+          shifts = 0;
+        end
+      end
+      if ((t.prpg_load || t.misr_load) && !(loaded >= 0 && r == slice_load[loaded]))
+        error($sformatf("%s unexpected slice load", where));
+      if (t.prpg_load && t.prpg_shift) error($sformatf("%s prpg load and shift together", where));
+
+      // the j-th shift edge must see exactly j prpg steps since the load
+      if (shift_edge && loaded >= 0 && r > slice_load[loaded]) begin
+        if (shifts != shift_index && mismatches < 12) begin
+          mismatches++;
+          error($sformatf(
+                "%s shift %0d of slice position %0d after %0d prpg steps",
+                where,
+                shift_index,
+                loaded,
+                shifts
+                ));
+        end
+        shift_index++;
+      end
+      if (t.prpg_shift && loaded >= 0) shifts++;
+
+      // chain mask during the unload of each loaded slice
+      if (loaded >= 0 && r >= slice_load[loaded] + 2 && r <= slice_load[loaded] + slice_span + 1 && r <= exit_edge &&
+          !t.mask_match && mismatches < 12) begin
+        mismatches++;
+        error($sformatf(
+              "%s chain mask differs from the record of slice %0d", where, plan.slices[loaded]));
+      end
+
+      // cycle counter
+      if (r >= 3) begin
+        int unsigned want_cycles;
+        want_cycles = (r - 1 < end_edge) ? r - 1 : end_edge;
+        if (t.cycles != want_cycles && mismatches < 12) begin
+          mismatches++;
+          error($sformatf("%s CYCLES %0d, expected %0d", where, t.cycles, want_cycles));
+        end
+      end
+      if (t.ev_done != (r == end_edge)) error($sformatf("%s ev_done %0b", where, t.ev_done));
+    end
+
+    // prefetch: slice k+1 requested by slice k's load
+    for (int k = 0; k + 1 < count; k++) begin
+      bit found;
+      found = 0;
+      for (int n = plan.run_edge; n <= origin + slice_load[k] + 2; n++)
+      if (trace[n].fetch && trace[n].fetch_slice == SLICE_W'(plan.slices[k+1])) found = 1;
+      if (!found && slice_load[k] < exit_edge)
+        error($sformatf("slice %0d not fetched by edge %0d", plan.slices[k+1], slice_load[k] + 2));
+    end
+
+    // slice results
+    for (int k = 0; k < count; k++) begin
+      int last;
+      bit detected;
+      last = slice_load[k] + slice_span;
+      if (last >= exit_edge || slice_load[k] >= exit_edge) continue;
+      detected = 0;
+      for (int n = origin + last + 1; n <= origin + last + 8; n++)
+      if (trace[n].ev_fault_det) detected = 1;
+      if (plan_fail[plan.slices[k]]) begin
+        if (!detected)
+          error($sformatf("slice %0d mismatch not reported by edge e_last+8", plan.slices[k]));
+        if (!trace[origin+last+9].fail_map[plan.slices[k]])
+          error($sformatf("FAIL_MAP bit %0d not set by edge e_last+8", plan.slices[k]));
+        for (int n = origin + last + 1; n <= origin + last + 8; n++)
+        if (trace[n].ev_fault_det && n > origin + last + 3)
+          $display(
+              "note: fault_det for slice %0d sampled at e_last+%0d",
+              plan.slices[k],
+              n - origin - last
+          );
+      end else if (detected) begin
+        error($sformatf("fault_det for matching slice %0d", plan.slices[k]));
+      end
+    end
+
+    // prediction and final status
+    if (plan.diag) begin
+      if (trace[origin].predict != predict_of(count))
+        error($sformatf(
+              "PREDICT %0d at the diagnostic accept, expected %0d",
+              trace[origin].predict,
+              predict_of(
+                  count
+              )
+              ));
+    end else if (trace[plan.run_edge+1].predict != predict_of(count)) begin
+      error($sformatf(
+            "PREDICT %0d at RUN, expected %0d", trace[plan.run_edge+1].predict, predict_of(count)));
+    end
+    if (exit_edge != natural_exit && trace[origin+exit_edge+1].predict != end_edge)
+      error($sformatf(
+            "PREDICT %0d at x0+1, expected %0d", trace[origin+exit_edge+1].predict, end_edge));
+    if (trace[origin+end_edge+2].predict != end_edge)
+      error($sformatf(
+            "PREDICT %0d at the end, expected %0d", trace[origin+end_edge+2].predict, end_edge));
+    begin
+      trace_t last_entry;
+      last_entry = trace[origin+end_edge+3];
+      if (!last_entry.done) error("STATUS.DONE not set at the end");
+      if (last_entry.aborted != aborted)
+        error($sformatf("STATUS.ABORTED %0b, expected %0b", last_entry.aborted, aborted));
+      if (last_entry.fail != any_fail)
+        error($sformatf("STATUS.FAIL %0b, expected %0b", last_entry.fail, any_fail));
+      if (last_entry.pass != (!any_fail && !aborted && !otp_stop && exit_edge == natural_exit))
+        error($sformatf("STATUS.PASS %0b", last_entry.pass));
+      if (otp_stop && last_entry.err_code != ERR_OTP)
+        error($sformatf("ERR %0d after an OTP stop", last_entry.err_code));
+    end
+  endtask
+
+  // drives one session from RUN to release, with an optional abort at a chosen edge
+  task automatic run_session(input cmd_op_e op, input int slice, input int abort_after,
+                             output bit refused);
+    int unsigned start;
+    int unsigned limit;
+    plan.slices = {};
+    plan.abort_edge = -1;
+    plan.keyon = (op == CMD_RUN && ctrl_if.cfg.session.mode == MODE_KEYON);
+    if (plan.keyon) for (int k = 0; k < ctrl_if.cfg.session.slices; k++) plan.slices.push_back(k);
+    else plan.slices.push_back(slice);
+    start = cycle;
+    command(op, slice);
+    refused = command_refused;
+    plan.run_edge = command_edge;
+    if (refused) return;
+    limit = predict_of(plan.slices.size()) + 4000;
+    fork
+      begin
+        if (abort_after >= 0) begin
+          repeat (abort_after) tick();
+          if (ctrl_if.status.busy) begin
+            command(CMD_ABORT, 0);
+            if (command_refused) error("ABORT refused");
+            plan.abort_edge = command_edge;
+          end
+        end
+      end
+      begin
+        while (!ctrl_if.ev_done && cycle - start < limit) tick();
+      end
+    join
+    while (ctrl_if.status.busy && cycle - start < limit) tick();
+    if (ctrl_if.status.busy) error("session still busy at the cycle limit");
+    repeat (4) tick();
+  endtask
+
+  task automatic wait_ready();
+    int unsigned waited;
+    waited = 0;
+    while (!ctrl_if.status.ready && waited < 2000) begin
+      tick();
+      waited++;
+    end
+    if (!ctrl_if.status.ready) error("STATUS.READY not set");
+  endtask
+
+  task automatic reset_block(input int unsigned cycles);
+    rst = 1;
+    device_enable = 0;
+    qaccept_n = 1;
+    qdeny = 0;
+    qactive = 0;
+    ctrl_if.cmd_valid = 0;
+    repeat (cycles) tick();
+    rst = 0;
+    device_enable = 1;
+  endtask
+
+  // tests
+  task automatic test_session(input int unsigned sessions, input int unsigned max_slices,
+                              input int unsigned max_pats, input int unsigned max_len,
+                              input bit with_fail);
+    for (int n = 0; n < sessions; n++) begin
+      bit refused;
+      random_config(max_slices, max_pats, max_len);
+      for (int s = 0; s < MAX_SLICES; s++) plan_fail[s] = with_fail && ($urandom_range(3) == 0);
+      ctrl_if.cfg.session.stop_on_fail = with_fail && $urandom_range(1);
+      plan.otp_slice_position = -1;
+      wait_ready();
+      run_session($urandom_range(3) == 0 ? CMD_RUN_SLICE : CMD_RUN, $urandom_range(MAX_SLICES - 1),
+                  -1, refused);
+      if (refused) error("valid configuration refused");
+      else check_session(cycle);
+    end
+  endtask
+
+  task automatic test_full(input int unsigned slices);
+    bit refused;
+    default_config();
+    ctrl_if.cfg.session.mode = slices > 1 ? MODE_KEYON : MODE_SLICE;
+    ctrl_if.cfg.session.slices = SLICES_W'(slices);
+    ctrl_if.cfg.otp = CFG_OTP_RESET;
+    plan.otp_slice_position = -1;
+    wait_ready();
+    run_session(CMD_RUN, 0, -1, refused);
+    if (refused) error("reset configuration refused");
+    else begin
+      $display("PREDICT %0d", trace[plan.run_edge+1].predict);
+      if (trace[plan.run_edge+1].predict != (slices == 1 ? 40121 : 1282911))
+        error($sformatf("PREDICT %0d", trace[plan.run_edge+1].predict));
+      check_session(cycle);
+    end
+  endtask
+
+  task automatic test_abort(input int unsigned sessions);
+    for (int n = 0; n < sessions; n++) begin
+      bit refused;
+      int unsigned span;
+      random_config(3, 32, 12);
+      plan.otp_slice_position = -1;
+      wait_ready();
+      span = predict_of(ctrl_if.cfg.session.mode == MODE_KEYON ? ctrl_if.cfg.session.slices : 1);
+      run_session(CMD_RUN, $urandom_range(31), $urandom_range(span + 40), refused);
+      if (refused) error("valid configuration refused");
+      else if (first_edge_after(plan.run_edge, cycle, 0) >= 0) check_session(cycle);
+      else check_no_start(1, 1);
+    end
+  endtask
+
+
+  function automatic int unsigned slice_length();
+    return (ctrl_if.cfg.session.pats + 1) * ctrl_if.cfg.session.chain_len +
+        ctrl_if.cfg.session.pats * (train_length(ctrl_if.cfg.capture) + 4) + 4;
+  endfunction
+
+  function automatic int unsigned prefetch_budget();
+    return (ctrl_if.cfg.otp.retries + 1) * 11 * (ctrl_if.cfg.otp.pready_timeout + 2) + 16;
+  endfunction
+
+  function automatic int unsigned interval_budget();
+    return (ctrl_if.cfg.otp.retries + 1) * 3 * (ctrl_if.cfg.otp.pready_timeout + 2) + 16;
+  endfunction
+
+  // a refused RUN sets ERR = CFG and starts nothing
+  task automatic expect_refusal(input string name, input bit with_err);
+    int unsigned first_entry;
+    bit busy_before;
+    logic [3:0] err_before;
+    bit fetch_seen;
+    bit err_seen;
+    first_entry = trace.size();
+    busy_before = ctrl_if.status.busy;
+    err_before  = ctrl_if.err.code;
+    command(CMD_RUN, 0);
+    if (!command_refused) begin
+      error($sformatf("%s: RUN accepted", name));
+      repeat (2) tick();
+      command(CMD_ABORT, 0);
+      while (ctrl_if.status.busy) tick();
+      return;
+    end
+    repeat (20) tick();
+    fetch_seen = 0;
+    err_seen   = 0;
+    for (int n = first_entry; n < trace.size(); n++) begin
+      if (trace[n].fetch) fetch_seen = 1;
+      if (trace[n].ev_err) err_seen = 1;
+      if (!trace[n].qreq_n || trace[n].busy) fetch_seen = 1;
+    end
+    if (fetch_seen && !busy_before) error($sformatf("%s: refused RUN started something", name));
+    if (with_err && (ctrl_if.err.code != ERR_CFG || !err_seen))
+      error($sformatf("%s: ERR %0d ev_err %0b, expected CFG", name, ctrl_if.err.code, err_seen));
+    if (!with_err && (ctrl_if.err.code != err_before || err_seen))
+      error($sformatf("%s: ERR changed by a refusal without error", name));
+  endtask
+
+  // an accepted RUN is ended by an abort in its fetch
+  task automatic expect_accept(input string name);
+    stub_latency = 200;
+    command(CMD_RUN, 0);
+    if (command_refused) error($sformatf("%s: RUN refused", name));
+    else begin
+      repeat (3) tick();
+      command(CMD_ABORT, 0);
+      while (ctrl_if.status.busy) tick();
+    end
+    stub_latency = 20;
+    repeat (4) tick();
+  endtask
+
+  task automatic test_cfg_refuse();
+    int unsigned budget;
+    wait_ready();
+
+    default_config();
+    ctrl_if.cfg.session.mode = 2'd2;
+    expect_refusal("MODE 2", 1);
+    default_config();
+    ctrl_if.cfg.session.mode = 2'd3;
+    expect_refusal("MODE 3", 1);
+    default_config();
+    ctrl_if.cfg.session.chain_len = 0;
+    expect_refusal("CHAIN_LEN 0", 1);
+    default_config();
+    ctrl_if.cfg.session.chain_len = 151;
+    expect_refusal("CHAIN_LEN 151", 1);
+    default_config();
+    ctrl_if.cfg.session.pats = 0;
+    expect_refusal("PATS 0", 1);
+    default_config();
+    ctrl_if.cfg.session.pats = 1040;
+    expect_refusal("PATS 1040", 1);
+    default_config();
+    ctrl_if.cfg.session.pats = 24;
+    expect_refusal("PATS 24", 1);
+    default_config();
+    ctrl_if.cfg.session.pats = 15;
+    expect_refusal("PATS 15", 1);
+    default_config();
+    ctrl_if.cfg.session.mode   = MODE_KEYON;
+    ctrl_if.cfg.session.slices = 0;
+    expect_refusal("KEYON SLICES 0", 1);
+    default_config();
+    ctrl_if.cfg.session.mode   = MODE_KEYON;
+    ctrl_if.cfg.session.slices = 33;
+    expect_refusal("KEYON SLICES 33", 1);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      default_config();
+      ctrl_if.cfg.capture.pulses[g] = 0;
+      expect_refusal($sformatf("PULSES%0d 0", g), 1);
+      default_config();
+      ctrl_if.cfg.capture.pulses[g] = 5;
+      expect_refusal($sformatf("PULSES%0d 5", g), 1);
+    end
+    default_config();
+    ctrl_if.cfg.capture.group_mask = 4'hF;
+    expect_refusal("GROUP_MASK F", 1);
+    default_config();
+    ctrl_if.cfg.qch.reset_hold = 0;
+    expect_refusal("RESET_HOLD 0", 1);
+    default_config();
+    ctrl_if.cfg.qtimeout = 0;
+    expect_refusal("QTIMEOUT 0", 1);
+    default_config();
+    ctrl_if.cfg.otp.pready_timeout = 0;
+    expect_refusal("PREADY_TIMEOUT 0", 1);
+
+    // prefetch budget at its boundary
+    default_config();
+    ctrl_if.cfg.session.mode = MODE_KEYON;
+    ctrl_if.cfg.session.slices = 2;
+    ctrl_if.cfg.session.pats = 16;
+    ctrl_if.cfg.session.chain_len = 4;
+    ctrl_if.cfg.otp = CFG_OTP_RESET;
+    ctrl_if.cfg.otp.retries = 4'($urandom_range(0, 3));
+    budget = prefetch_budget();
+    ctrl_if.cfg.otp.pready_timeout = 8'(((slice_length() - 16) / (11 * (ctrl_if.cfg.otp.retries + 1))) - 2 + 1);
+    if (slice_length() >= prefetch_budget()) error("bench: budget case not above the slice");
+    else
+      expect_refusal($sformatf("KEYON slice %0d below budget %0d", slice_length(), prefetch_budget()
+                     ), 1);
+    ctrl_if.cfg.otp.pready_timeout = ctrl_if.cfg.otp.pready_timeout - 1;
+    if (slice_length() < prefetch_budget()) error("bench: budget case not within the slice");
+    else
+      expect_accept($sformatf("KEYON slice %0d at budget %0d", slice_length(), prefetch_budget()));
+    ctrl_if.cfg.session.slices = 1;
+    ctrl_if.cfg.otp.pready_timeout = 8'd255;
+    expect_accept("KEYON one slice over budget");
+    ctrl_if.cfg.session.mode   = MODE_SLICE;
+    ctrl_if.cfg.session.slices = 2;
+    expect_accept("SLICE mode over budget");
+
+    // exact boundary of the prefetch rule
+    default_config();
+    ctrl_if.cfg.session.mode = MODE_KEYON;
+    ctrl_if.cfg.session.slices = 3;
+    ctrl_if.cfg.session.pats = 16;
+    ctrl_if.cfg.otp.retries = 0;
+    ctrl_if.cfg.otp.pready_timeout = 8'd40;
+    budget = prefetch_budget();
+    for (int unsigned c = 1; c <= 150; c++) begin
+      ctrl_if.cfg.session.chain_len = LEN_W'(c);
+      if (slice_length() >= budget) begin
+        expect_accept($sformatf("KEYON slice %0d at or above budget %0d", slice_length(), budget));
+        ctrl_if.cfg.session.chain_len = LEN_W'(c - 1);
+        expect_refusal($sformatf("KEYON slice %0d below budget %0d", slice_length(), budget), 1);
+        break;
+      end
+    end
+
+    // diagnostic interval budget
+    default_config();
+    ctrl_if.cfg.diag_enable = 1;
+    ctrl_if.cfg.session.chain_len = 1;
+    ctrl_if.cfg.otp.retries = 4'd3;
+    ctrl_if.cfg.otp.pready_timeout = 8'd200;
+    if (16 * (1 + train_length(ctrl_if.cfg.capture) + 4) >= interval_budget())
+      error("bench: interval case");
+    expect_refusal("DIAG interval below budget", 1);
+    ctrl_if.cfg.otp.retries = 0;
+    ctrl_if.cfg.otp.pready_timeout = 1;
+    expect_accept("DIAG interval above budget");
+
+    // refusals without error
+    default_config();
+    command(cmd_op_e'(4'd7), 0);
+    if (!command_refused) error("unknown opcode accepted");
+    command(cmd_op_e'(4'd0), 0);
+    if (!command_refused) error("opcode 0 accepted");
+    stub_otp_open = 1;
+    repeat (2) tick();
+    expect_refusal("OTP transfer open", 0);
+    stub_otp_open = 0;
+    repeat (2) tick();
+    stub_latency = 300;
+    command(CMD_RUN, 0);
+    if (command_refused) error("RUN refused");
+    repeat (5) tick();
+    expect_refusal("RUN while busy", 0);
+    command(CMD_CLEAR, 0);
+    if (!command_refused) error("CLEAR accepted while busy");
+    command(CMD_RUN_SLICE, 3);
+    if (!command_refused) error("RUN_SLICE accepted while busy");
+    command(CMD_ABORT, 0);
+    if (command_refused) error("ABORT refused");
+    while (ctrl_if.status.busy) tick();
+    stub_latency = 20;
+    command(CMD_ABORT, 0);
+    if (command_refused) error("ABORT refused while idle");
+    command(CMD_CLEAR, 0);
+    if (command_refused) error("CLEAR refused while idle");
+    tick();
+    if (ctrl_if.status.done || ctrl_if.status.aborted || ctrl_if.err.code != ERR_NONE || ctrl_if.predict != 0 ||
+        ctrl_if.cycles != 0)
+      error("CLEAR left status fields set");
+  endtask
+
+  // denials: retried RETRIES times after the first request
+  task automatic check_retry_timing(input int unsigned from);
+    int unsigned denials;
+    denials = 0;
+    for (int n = from; n + 1 < trace.size(); n++) begin
+      if (trace[n].qdeny && !trace[n-1].qdeny) begin
+        int rise;
+        int fall;
+        int low_from;
+        denials++;
+        rise = -1;
+        for (int m = n; m < n + 10 && m < trace.size(); m++)
+        if (trace[m].qreq_n && rise < 0) rise = m;
+        if (rise != n + 3)
+          error($sformatf(
+                "qreq_n raised at %0d after qdeny sampled at %0d, expected edge+3", rise, n));
+        low_from = n;
+        while (low_from < trace.size() && trace[low_from].qdeny) low_from++;
+        fall = -1;
+        for (int m = low_from; m < low_from + 300 && m < trace.size(); m++)
+        if (!trace[m].qreq_n && fall < 0) fall = m;
+        if (fall >= 0 && fall != low_from + 3 + ctrl_if.cfg.qch.retry_wait &&
+            fall != low_from + 2 + ctrl_if.cfg.qch.retry_wait && fall != low_from + 4 + ctrl_if.cfg.qch.retry_wait)
+          error($sformatf(
+                "qreq_n cleared at %0d, qdeny low from %0d, RETRY_WAIT %0d",
+                fall,
+                low_from,
+                ctrl_if.cfg.qch.retry_wait
+                ));
+        if (verbose && fall >= 0)
+          $display(
+              "retry: qdeny low sampled at %0d, qreq_n low sampled at %0d (RETRY_WAIT %0d)",
+              low_from,
+              fall,
+              ctrl_if.cfg.qch.retry_wait
+          );
+      end
+    end
+  endtask
+
+  task automatic test_deny(input bit exhaust);
+    for (int n = 0; n < 4; n++) begin
+      bit refused;
+      int unsigned from;
+      random_config(2, 32, 8);
+      ctrl_if.cfg.qch.retries = 4'($urandom_range(0, 4));
+      deny_count = exhaust ? ctrl_if.cfg.qch.retries + 1 : $urandom_range(ctrl_if.cfg.qch.retries);
+      plan.otp_slice_position = -1;
+      wait_ready();
+      from = trace.size();
+      run_session(CMD_RUN, 1, -1, refused);
+      if (refused) begin
+        error("RUN refused");
+        continue;
+      end
+      check_retry_timing(from);
+      if (exhaust) begin
+        bit inf_seen;
+        bit done_seen;
+        int deny_fall;
+        inf_seen  = 0;
+        done_seen = 0;
+        deny_fall = -1;
+        for (int m = from; m < trace.size(); m++) begin
+          if (trace[m].ev_fault_inf) inf_seen = 1;
+          if (trace[m].ev_done) done_seen = 1;
+          if (trace[m].ev_done && deny_fall < 0) error("session ended before the last qdeny fell");
+          if (m > from && !trace[m].qdeny && trace[m-1].qdeny) deny_fall = m;
+        end
+        deny_count = 0;
+        if (ctrl_if.err.code != ERR_DENIED)
+          error($sformatf("ERR %0d after the last denial", ctrl_if.err.code));
+        if (inf_seen != plan.keyon)
+          error($sformatf(
+                "fault_inf %0b after the last denial in %s mode",
+                inf_seen,
+                plan.keyon ? "KEYON" : "SLICE"
+                ));
+        if (!done_seen) error("no ev_done after the last denial");
+        if (ctrl_if.predict != 0 || ctrl_if.cycles != 0)
+          error("PREDICT or CYCLES not 0 after the last denial");
+        if (first_edge_after(from, trace.size(), 0) >= 0) error("accept seen in a denied session");
+      end else begin
+        check_session(cycle);
+        if (ctrl_if.err.code != ERR_NONE) error("ERR set by a denial that was retried");
+      end
+    end
+  endtask
+
+  task automatic test_entry_timeout(input bit deny_after);
+    for (int n = 0; n < 3; n++) begin
+      bit refused;
+      int unsigned from;
+      int fall;
+      int timeout_edge;
+      random_config(2, 16, 4);
+      ctrl_if.cfg.qtimeout = 24'($urandom_range(1, 60));
+      plan.otp_slice_position = -1;
+      wait_ready();
+      from = trace.size();
+      device_silent = 1;
+      deny_count = 0;
+      command(CMD_RUN, 0);
+      if (command_refused) begin
+        error("RUN refused");
+        device_silent = 0;
+        continue;
+      end
+      plan.run_edge = command_edge;
+      while (qreq_n) tick();
+      repeat (ctrl_if.cfg.qtimeout + 10 + $urandom_range(20)) tick();
+      if (qreq_n) error("qreq_n raised after the entry timeout");
+      if (ctrl_if.err.code != ERR_QTIMEOUT)
+        error($sformatf("ERR %0d after the entry timeout", ctrl_if.err.code));
+      if (ctrl_if.predict != 2)
+        error($sformatf("PREDICT %0d after the entry timeout", ctrl_if.predict));
+      fall = first_edge_after(from, trace.size(), 1);
+      timeout_edge = -1;
+      for (int m = from; m < trace.size(); m++)
+      if (trace[m].ev_err && timeout_edge < 0) timeout_edge = m;
+      if (verbose)
+        $display(
+            "qreq_n low from %0d, timeout error at %0d, QTIMEOUT %0d",
+            fall,
+            timeout_edge,
+            ctrl_if.cfg.qtimeout
+        );
+      if (timeout_edge < 0 || timeout_edge < fall + ctrl_if.cfg.qtimeout - 1 || timeout_edge > fall + ctrl_if.cfg.qtimeout + 3)
+        error($sformatf(
+              "timeout error at %0d, qreq_n low from %0d, QTIMEOUT %0d",
+              timeout_edge,
+              fall,
+              ctrl_if.cfg.qtimeout
+              ));
+      begin
+        bit inf_seen;
+        inf_seen = 0;
+        for (int m = from; m < trace.size(); m++) if (trace[m].ev_fault_inf) inf_seen = 1;
+        if (!inf_seen) error("no fault_inf on the entry timeout");
+      end
+      device_silent = 0;
+      if (deny_after) deny_count = 1;
+      while (ctrl_if.status.busy && cycle < from + 4000) tick();
+      repeat (4) tick();
+      if (deny_after) begin
+        int requests;
+        requests = 0;
+        for (int m = from + 1; m < trace.size(); m++)
+        if (!trace[m].qreq_n && trace[m-1].qreq_n) requests++;
+        if (requests != 1)
+          error($sformatf("%0d requests after a timeout and a denial, expected 1", requests));
+        if (ctrl_if.predict != 0 || ctrl_if.cycles != 0)
+          error(
+              $sformatf(
+              "PREDICT %0d CYCLES %0d after a timeout and a denial", ctrl_if.predict, ctrl_if.cycles
+              ));
+        deny_count = 0;
+      end else begin
+        int origin;
+        origin = first_edge_after(from, trace.size(), 0);
+        if (origin < 0) error("no accept after the timeout");
+        else begin
+          for (int r = 0; r <= 5; r++) begin
+            if (trace[origin+r].qreq_n != (r >= 3))
+              error($sformatf(
+                    "edge %0d after the late accept: qreq_n %0b", r, trace[origin+r].qreq_n));
+            if (trace[origin+r].pulse != '1 || trace[origin+r].test_mode || trace[origin+r].dom_se)
+              error($sformatf("edge %0d after the late accept: domain outputs changed", r));
+            if (trace[origin+r].ev_done != (r == 2))
+              error($sformatf("edge %0d after the late accept: ev_done", r));
+          end
+          if (ctrl_if.cycles != 2)
+            error($sformatf("CYCLES %0d after the late accept", ctrl_if.cycles));
+        end
+      end
+      if (ctrl_if.status.busy) error("busy after the timed-out session");
+    end
+  endtask
+
+  task automatic test_exit_timeout();
+    for (int n = 0; n < 3; n++) begin
+      bit refused;
+      int unsigned from;
+      int unsigned end_edge;
+      int error_edge;
+      random_config(1, 16, 4);
+      ctrl_if.cfg.qtimeout = 24'($urandom_range(8, 50));
+      accept_delay_max = 0;
+      release_delay_min = ctrl_if.cfg.qtimeout + 20;
+      release_delay_max = ctrl_if.cfg.qtimeout + 40;
+      plan.otp_slice_position = -1;
+      wait_ready();
+      from = trace.size();
+      run_session(CMD_RUN, 2, -1, refused);
+      release_delay_min = 0;
+      release_delay_max = 10;
+      accept_delay_max  = 10;
+      if (refused) begin
+        error("RUN refused");
+        continue;
+      end
+      check_session(cycle);
+      end_edge   = first_edge_after(from, trace.size(), 2);
+      error_edge = -1;
+      for (int m = end_edge; m < trace.size(); m++)
+      if (trace[m].ev_err && error_edge < 0) error_edge = m;
+      if (error_edge < 0) error("no QTIMEOUT error on a late release");
+      if (ctrl_if.err.code != ERR_QTIMEOUT)
+        error($sformatf("ERR %0d after a late release", ctrl_if.err.code));
+      for (int m = end_edge; m < trace.size(); m++) begin
+        if (!trace[m].busy && trace[m].qaccept_n == 0)
+          error($sformatf("busy low at %0d before the release", m));
+      end
+      if (verbose)
+        $display(
+            "E at %0d, QTIMEOUT error at %0d, QTIMEOUT %0d",
+            end_edge,
+            error_edge,
+            ctrl_if.cfg.qtimeout
+        );
+      command(CMD_CLEAR, 0);
+    end
+  endtask
+
+  task automatic test_wake(input bit wake_abort);
+    for (int n = 0; n < 6; n++) begin
+      bit refused;
+      int unsigned span;
+      int unsigned from;
+      random_config(2, 32, 10);
+      ctrl_if.cfg.qch.wake_abort = wake_abort;
+      plan.otp_slice_position = -1;
+      wait_ready();
+      span = predict_of(ctrl_if.cfg.session.mode == MODE_KEYON ? ctrl_if.cfg.session.slices : 1);
+      from = trace.size();
+      plan.slices = {};
+      plan.abort_edge = -1;
+      plan.keyon = ctrl_if.cfg.session.mode == MODE_KEYON;
+      if (plan.keyon) for (int k = 0; k < ctrl_if.cfg.session.slices; k++) plan.slices.push_back(k);
+      else plan.slices.push_back(5);
+      command(CMD_RUN, 5);
+      plan.run_edge = command_edge;
+      while (qaccept_n) tick();
+      if (n == 0) qactive = 1;
+      else begin
+        repeat ($urandom_range(span - 10)) tick();
+        qactive = 1;
+      end
+      while (!ctrl_if.ev_done && cycle < from + span + 500) tick();
+      qactive = 0;
+      while (ctrl_if.status.busy && cycle < from + span + 1000) tick();
+      repeat (4) tick();
+      if (wake_abort) begin
+        int k;
+        int origin;
+        origin = first_edge_after(from, trace.size(), 0);
+        k = first_edge_after(from, trace.size(), 3);
+        plan.abort_edge = (k + 1 - origin) > 2 ? k + 1 : origin + 2;
+        if (verbose)
+          $display("qactive sampled at %0d, abort edge %0d", k - origin, plan.abort_edge - origin);
+      end else begin
+        if (!ctrl_if.status.wake_seen) error("STATUS.WAKE_SEEN not set");
+      end
+      check_session(cycle);
+    end
+  endtask
+
+  task automatic test_otp_error(input bit late);
+    for (int n = 0; n < 4; n++) begin
+      bit refused;
+      int unsigned position;
+      int unsigned from;
+      random_config(4, 32, 8);
+      ctrl_if.cfg.session.mode = MODE_KEYON;
+      ctrl_if.cfg.session.slices = SLICES_W'($urandom_range(2, 4));
+      position = $urandom_range(1, ctrl_if.cfg.session.slices - 1);
+      if (late) plan_record_late[position] = 5000;
+      else plan_record_error[position] = 1;
+      plan.otp_slice_position = position;
+      wait_ready();
+      from = trace.size();
+      run_session(CMD_RUN, 0, -1, refused);
+      plan_record_late[position]  = 0;
+      plan_record_error[position] = 0;
+      if (refused) begin
+        error("RUN refused");
+        continue;
+      end
+      check_session(cycle);
+      if (ctrl_if.err.slice != SLICE_W'(position))
+        error($sformatf("ERR slice %0d, expected %0d", ctrl_if.err.slice, position));
+      begin
+        bit inf_seen;
+        inf_seen = 0;
+        for (int m = from; m < trace.size(); m++) if (trace[m].ev_fault_inf) inf_seen = 1;
+        if (!inf_seen) error("no fault_inf on an OTP error in KEYON");
+      end
+      stub_queue.delete();
+      stub_last_ready = 0;
+    end
+
+    // the first slice fails before the quiesce
+    begin
+      bit refused;
+      random_config(2, 16, 4);
+      plan_record_error[9] = 1;
+      wait_ready();
+      run_session(CMD_RUN_SLICE, 9, -1, refused);
+      plan_record_error[9] = 0;
+      if (refused) error("RUN refused");
+      else begin
+        check_no_start(0, 0);
+        if (ctrl_if.err.code != ERR_OTP)
+          error($sformatf("ERR %0d after an OTP error before the quiesce", ctrl_if.err.code));
+      end
+    end
+  endtask
+
+  task automatic test_reset();
+    for (int n = 0; n < 4; n++) begin
+      int unsigned release_edge;
+      int unsigned hold;
+      bit refused;
+      random_config(2, 32, 8);
+      ctrl_if.cfg.qch = CFG_QCH_RESET;
+      hold = ctrl_if.cfg.qch.reset_hold;
+      plan.otp_slice_position = -1;
+      wait_ready();
+      fork
+        run_session(CMD_RUN, 0, -1, refused);
+        begin
+          repeat ($urandom_range(10, 300)) tick();
+          reset_block($urandom_range(1, 5));
+        end
+      join_any
+      disable fork;
+      ctrl_if.cmd_valid = 0;
+      release_edge = cycle;
+
+      // command in the first cycle after reset
+      command(CMD_RUN, 0);
+      if (!command_refused) error("RUN accepted in the first cycle after reset");
+      repeat (hold + 20) tick();
+      for (int r = -1; r <= 10 + hold; r++) begin
+        trace_t t;
+        t = trace[release_edge+r];
+        if ({t.test_mode, t.iso, t.hold, t.bypass} != {4{r <= 8}})
+          error($sformatf(
+                "reset release edge %0d: controls %b", r, {t.test_mode, t.iso, t.hold, t.bypass}));
+        if (t.dom_rst_n != (r > 8 + hold))
+          error($sformatf("reset release edge %0d: dom_rst_n %0b", r, t.dom_rst_n));
+        if (t.pulse != '1) error($sformatf("reset release edge %0d: pulses %b", r, t.pulse));
+        if (t.dom_se || !t.qreq_n) error($sformatf("reset release edge %0d: dom_se or qreq_n", r));
+        if (t.ready && r <= 8 + hold)
+          error($sformatf("reset release edge %0d: READY during the lockout", r));
+      end
+      for (int m = release_edge - 3; m < release_edge; m++) begin
+        if (trace[m].rst && trace[m-1].rst && (trace[m].dom_rst_n || trace[m].dom_se || !trace[m].iso || !trace[m].qreq_n))
+          error($sformatf("edge %0d in reset: domain outputs not at reset values", m));
+      end
+      wait_ready();
+      test_session(1, 2, 16, 4, 0);
+    end
+  endtask
+
+  // abort while idle, in fetch, quiesce, deny wait, between launch and capture, and in the exit
+  task automatic test_abort_phases();
+    bit refused;
+    int unsigned latency;
+    int unsigned from;
+
+    // idle
+    default_config();
+    wait_ready();
+    from = trace.size();
+    command(CMD_ABORT, 0);
+    if (command_refused) error("ABORT refused while idle");
+    repeat (10) tick();
+    if (ctrl_if.status.aborted || ctrl_if.status.busy) error("ABORT while idle changed the status");
+
+    // fetch
+    random_config(2, 16, 4);
+    stub_latency = 400;
+    plan.otp_slice_position = -1;
+    run_session(CMD_RUN, 0, 30, refused);
+    stub_latency = 20;
+    if (!refused) check_no_start(1, 1);
+    stub_queue.delete();
+    stub_last_ready = 0;
+
+    // quiesce, then accept
+    random_config(2, 16, 4);
+    accept_delay_max = 0;
+    device_silent = 1;
+    command(CMD_RUN, 0);
+    plan.run_edge = command_edge;
+    plan.slices   = {0};
+    while (qreq_n) tick();
+    repeat (5) tick();
+    command(CMD_ABORT, 0);
+    plan.abort_edge = command_edge;
+    repeat (3) tick();
+    if (ctrl_if.predict != 2)
+      error($sformatf("PREDICT %0d after an abort in the quiesce", ctrl_if.predict));
+    device_silent = 0;
+    while (ctrl_if.status.busy) tick();
+    repeat (4) tick();
+    check_session(cycle);
+
+    // quiesce, then deny
+    device_silent = 1;
+    command(CMD_RUN, 0);
+    plan.run_edge = command_edge;
+    while (qreq_n) tick();
+    repeat (5) tick();
+    command(CMD_ABORT, 0);
+    deny_count = 1;
+    device_silent = 0;
+    while (ctrl_if.status.busy) tick();
+    repeat (4) tick();
+    if (ctrl_if.predict != 0 || ctrl_if.cycles != 0)
+      error("PREDICT or CYCLES not 0 after an abort and a denial");
+    if (!ctrl_if.status.aborted) error("STATUS.ABORTED clear after an abort and a denial");
+    deny_count = 0;
+
+    // deny wait
+    random_config(2, 16, 4);
+    ctrl_if.cfg.qch.retry_wait = 8'd200;
+    deny_count = 1;
+    command(CMD_RUN, 0);
+    plan.run_edge = command_edge;
+    while (!qdeny) tick();
+    while (qdeny) tick();
+    repeat (20) tick();
+    command(CMD_ABORT, 0);
+    repeat (3) tick();
+    if (ctrl_if.status.busy) error("busy after an abort in the deny wait");
+    if (ctrl_if.predict != 0 || ctrl_if.cycles != 0)
+      error("PREDICT or CYCLES not 0 after an abort in the deny wait");
+    deny_count = 0;
+    accept_delay_max = 10;
+
+    // measure the abort latency, then abort between launch and capture
+    for (int n = 0; n < 9; n++) begin
+      int unsigned issue;
+      int origin;
+      int unsigned target;
+      int unsigned pats;
+      int unsigned length;
+      random_config(1, 16, 6);
+      ctrl_if.cfg.capture.pulses = {4'd2, 4'd2, 4'd2, 4'd2};
+      ctrl_if.cfg.capture.group_mask = '0;
+      ctrl_if.cfg.capture.stagger = 0;
+      ctrl_if.cfg.session.mode = MODE_SLICE;
+      issue = cycle;
+      command(CMD_ABORT, 0);
+      latency = command_edge - issue;
+      wait_ready();
+      plan.slices = {4};
+      plan.abort_edge = -1;
+      command(CMD_RUN, 4);
+      plan.run_edge = command_edge;
+      while (qaccept_n) tick();
+      origin = cycle;
+      pats   = ctrl_if.cfg.session.pats;
+      length = ctrl_if.cfg.session.chain_len;
+
+      // launch at a+3 of window w, so x0 = launch edge puts the stop between the two pulses
+      target = origin + 5 + (n % 3) * (length + 6) + length + 3 - 2 + (n / 3) - 1;
+      while (cycle + latency < target) tick();
+      command(CMD_ABORT, 0);
+      plan.abort_edge = command_edge;
+      while (ctrl_if.status.busy) tick();
+      repeat (4) tick();
+      if (verbose)
+        $display(
+            "abort latency %0d, abort at %0d, x0 %0d, launch edge %0d",
+            latency,
+            command_edge - origin,
+            command_edge - origin + 2,
+            5 + (n % 3) * (length + 6) + length + 3
+        );
+      check_session(cycle);
+    end
+
+    // exit and release
+    for (int n = 0; n < 2; n++) begin
+      random_config(1, 16, 4);
+      release_delay_min = 40;
+      release_delay_max = 40;
+      plan.slices = {1};
+      plan.abort_edge = -1;
+      plan.otp_slice_position = -1;
+      wait_ready();
+      command(CMD_RUN_SLICE, 1);
+      plan.run_edge = command_edge;
+      while (!dom_rst_n || dom_test_mode || qreq_n) tick();
+      while (dom_rst_n) tick();
+      if (n == 1) while (!qreq_n) tick();
+      repeat (3) tick();
+      command(CMD_ABORT, 0);
+      if (command_refused) error("ABORT refused in the exit");
+      plan.abort_edge = command_edge;
+      while (ctrl_if.status.busy) tick();
+      repeat (4) tick();
+      release_delay_min = 0;
+      release_delay_max = 10;
+      check_session(cycle);
+      if (ctrl_if.status.aborted) error("ABORT in the exit or release marked the session aborted");
+    end
+  endtask
+
+
+  // a failing slice with CFG_DIAG.ENABLE reruns as a diagnostic session of its own
+  task automatic test_diag(input bit locate);
+    for (int n = 0; n < 3; n++) begin
+      bit refused;
+      int failing;
+      int unsigned from;
+      int unsigned intervals;
+      int origin;
+      int unsigned consumed;
+      int unsigned starts;
+      int diag_end;
+      random_config(3, 64, 6);
+      ctrl_if.cfg.diag_enable = 1;
+      ctrl_if.cfg.session.stop_on_fail = 0;
+      intervals = ctrl_if.cfg.session.pats / INTERVAL_PATS;
+      for (int s = 0; s < MAX_SLICES; s++) plan_fail[s] = 0;
+      plan.otp_slice_position = -1;
+      plan.diag = 0;
+      wait_ready();
+      from = trace.size();
+      if (ctrl_if.cfg.session.mode == MODE_KEYON)
+        failing = $urandom_range(ctrl_if.cfg.session.slices - 1);
+      else failing = 7;
+      plan_fail[failing] = 1;
+      plan_fail_interval = locate ? $urandom_range(intervals - 1) : -1;
+      run_session(CMD_RUN, 7, -1, refused);
+      if (refused) begin
+        error("RUN refused");
+        continue;
+      end
+      check_session(cycle);
+      if (!ctrl_if.status.diag_pending) error("DIAG_PENDING not set after a failing slice");
+
+      // only ABORT while the rerun is pending
+      command(CMD_RUN, 7);
+      if (!command_refused) error("RUN accepted while DIAG_PENDING");
+      command(CMD_CLEAR, 0);
+      if (!command_refused) error("CLEAR accepted while DIAG_PENDING");
+
+      // the diagnostic session
+      from = trace.size();
+      while (!ctrl_if.ev_diag && cycle < from + predict_of(1) + 4000) tick();
+      if (!ctrl_if.ev_diag) begin
+        error("no diagnostic session ended");
+        continue;
+      end
+      while (ctrl_if.status.busy || ctrl_if.status.diag_pending) tick();
+      repeat (4) tick();
+      plan.slices = {failing};
+      plan.keyon = 0;
+      plan.diag = 1;
+      plan.abort_edge = -1;
+      plan.run_edge = from;
+      origin = first_edge_after(from, trace.size(), 0);
+      if (verbose)
+        $display(
+            "diagnostic session of slice %0d, origin %0d, failing interval %0d",
+            failing,
+            origin,
+            plan_fail_interval
+        );
+      check_session(cycle);
+      plan.diag = 0;
+      consumed = 0;
+      starts = 0;
+      diag_end = first_edge_after(from, trace.size(), 2);
+      for (int m = from; m < trace.size(); m++) begin
+        if (trace[m].int_consume) consumed++;
+        if (trace[m].int_start) begin
+          starts++;
+          if (origin >= 0 && m >= origin) error("interval stream started after the accept");
+        end
+        if (trace[m].slice_last && !trace[m].interval_compare)
+          error("interval_compare low in the diagnostic session");
+        if (origin >= 0 && m >= origin && m <= diag_end && !trace[m].diag_session)
+          error($sformatf("DIAG_SESSION low at %0d", m));
+      end
+      if (starts != 1) error($sformatf("%0d interval streams started", starts));
+      if (consumed != intervals)
+        error($sformatf("%0d interval records consumed, expected %0d", consumed, intervals));
+      if (locate) begin
+        if (!ctrl_if.diag.valid || ctrl_if.diag.slice != SLICE_W'(failing) ||
+            ctrl_if.diag.interval != INTERVAL_W'(plan_fail_interval) ||
+            ctrl_if.diag.pattern != 10'(16 * plan_fail_interval + 15))
+          error($sformatf(
+                "DIAG valid %0b slice %0d interval %0d pattern %0d, expected slice %0d interval %0d",
+                ctrl_if.diag.valid,
+                ctrl_if.diag.slice,
+                ctrl_if.diag.interval,
+                ctrl_if.diag.pattern,
+                failing,
+                plan_fail_interval
+                ));
+      end else begin
+        if (!ctrl_if.diag.no_fail || ctrl_if.diag.valid) error("DIAG NO_FAIL not reported");
+      end
+      if (ctrl_if.diag.invalid) error("DIAG INVALID set");
+      for (int m = diag_end + 1; m < trace.size(); m++)
+      if (!trace[m].qreq_n && trace[m-1].qreq_n) error("third session started");
+      plan_fail[failing] = 0;
+      plan_fail_interval = -1;
+    end
+  endtask
+
+  // trace dump for debugging, +dump=first:last
+  task automatic dump_trace(input int unsigned first, input int unsigned last);
+    for (int unsigned n = first; n <= last && n < trace.size(); n++) begin
+      trace_t t;
+      t = trace[n];
+      $display(
+          "%0d: rst %0b cmd %0b%0b%0b busy %0b ready %0b phase %0d qreq_n %0b qaccept_n %0b qdeny %0b err %0d predict %0d cycles %0d fetch %0b consume %0b cancel %0b pulse %b se %0b ctl %0b rst_n %0b ev_done %0b",
+          n, t.rst, t.cmd_valid, t.cmd_done, t.cmd_refused, t.busy, t.ready, t.phase, t.qreq_n,
+          t.qaccept_n, t.qdeny, t.err_code, t.predict, t.cycles, t.fetch, t.consume, t.cancel,
+          t.pulse, t.dom_se, t.test_mode, t.dom_rst_n, t.ev_done);
+    end
+  endtask
+
+  final begin
+    string range;
+    int unsigned first;
+    int unsigned last;
+    if ($value$plusargs("dump=%s", range) && $sscanf(range, "%d:%d", first, last) == 2)
+      dump_trace(first, last);
+  end
+
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "session";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    strict_abort_unload = 0;
+    void'($urandom(seed));
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      seed_of[s] = {$urandom, $urandom} | 64'h1;
+      mask_of[s] = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      golden_of[s] = {$urandom, $urandom};
+      plan_record_error[s] = 0;
+      plan_record_late[s] = 0;
+      plan_fail[s] = 0;
+    end
+    stub_latency = 20;
+    stub_last_ready = 0;
+    stream_active = 0;
+    stream_latency = 8;
+    stream_slice = 0;
+    plan_fail_interval = -1;
+    interval_index = 0;
+    interval_sig_check_until = 0;
+    plan.diag = 0;
+    stub_otp_open = 0;
+    deny_count = 0;
+    accept_delay_max = 10;
+    release_delay_min = 0;
+    release_delay_max = 10;
+    device_silent = 0;
+    device_enable = 0;
+    loaded_slice = 0;
+    final_pending = 0;
+    expected_mask = '0;
+    gold_if.rec_ready = 0;
+    gold_if.rec_error = 0;
+    gold_if.busy = 0;
+    gold_if.otp_open = 0;
+    gold_if.err_now = 0;
+    gold_if.int_ready = 0;
+    gold_if.int_error = 0;
+    gold_if.int_sig = '0;
+    misr_if.final_done = 0;
+    misr_if.final_fail = 0;
+    misr_if.interval_done = 0;
+    misr_if.interval_fail = 0;
+    misr_if.signature = '0;
+    ctrl_if.cmd_valid = 0;
+    ctrl_if.cmd = '0;
+    default_config();
+    rst = 1;
+    repeat (4) tick();
+    rst = 0;
+    device_enable = 1;
+
+    case (test_name)
+      "session": test_session(6, 3, 48, 12, 0);
+      "session_fail": test_session(6, 4, 32, 8, 1);
+      "session_long": test_session(2, 2, 256, 40, 0);
+      "full_slice": test_full(1);
+      "full_keyon": test_full(32);
+      "abort": test_abort(10);
+      "abort_x0_unload": begin
+        strict_abort_unload = 1;
+        test_abort(10);
+      end
+      "abort_phases": test_abort_phases();
+      "cfg_refuse": test_cfg_refuse();
+      "deny_retry": test_deny(0);
+      "deny_exhaust": test_deny(1);
+      "entry_timeout": test_entry_timeout(0);
+      "entry_timeout_deny": test_entry_timeout(1);
+      "exit_timeout": test_exit_timeout();
+      "wake_abort": test_wake(1);
+      "wake_seen": test_wake(0);
+      "otp_error": test_otp_error(0);
+      "otp_late": test_otp_error(1);
+      "reset": test_reset();
+      "diag": test_diag(1);
+      "diag_no_fail": test_diag(0);
+      default: error($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (10) tick();
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+    $finish;
+  end
+
+  initial begin
+    int unsigned limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 3000000;
+    wait (cycle >= limit);
+    $display("[%0d] error: cycle watchdog", cycle);
+    $display("FAIL %s (cycle watchdog)", test_name);
+    $finish;
+  end
+
+endmodule
