@@ -3,13 +3,17 @@ RTL_DIR ?= rtl
 BUILD ?= build
 export RTL_DIR BUILD
 
+# verilator's c++ builds go through ccache where it is installed
+OBJCACHE ?= $(shell command -v ccache)
+export OBJCACHE
+
 RTL_F := -F $(RTL_DIR)/wtn.f
 CHK_F := -F $(RTL_DIR)/chk/wtn_chk.f
 
 # units whose own tests pass and whose mutants run in ci
 MUTANT_UNITS ?=
 
-.PHONY: all ci lint elab test mutants tables model synth pnr
+.PHONY: all ci lint elab test mutants tables synth pnr gl
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-top faultcov
 
 all: lint elab test
@@ -27,7 +31,7 @@ elab:
 	yosys -q -l $(BUILD)/elab.log -p 'read_slang $(RTL_F) --top wtn_top; script syn/elab.ys' >/dev/null
 	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
 
-test: test-regs test-model test-cut test-unit test-top
+test: test-regs test-model test-cut faultcov test-unit test-top
 
 test-regs:
 	mkdir -p $(BUILD)/regs
@@ -75,6 +79,16 @@ build-top:
 	dv/run_top.sh --build-only
 run-top-%:
 	dv/run_top.sh $*
+
+# outside ci: ihp sg13g2 synthesis and layout, and the netlist started from x
+synth:
+	syn/flow.sh synth && syn/flow.sh timing 1_synth
+
+pnr:
+	syn/flow.sh pnr && syn/flow.sh timing 5_route
+
+gl: synth
+	dv/gl/run_gl.sh
 
 # regenerates the constant tables (committed)
 tables:

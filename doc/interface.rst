@@ -82,6 +82,9 @@ fault_inf             out    1      clk_sys     Test not completed or internal e
 irq                   out    1      clk_sys     Interrupt, OR of IRQ_STATUS and IRQ_EN.
 ====================  =====  =====  ==========  ==============================================
 
+A running clk_tst must be at least 4 MHz. The clock controller declares
+clk_tst stopped after 16 clk_sys cycles without a tester edge.
+
 dom_si and dom_so are timed by clk_sys in LBIST and by clk_tst in ATE sessions.
 Chain i is dom_si[i] to dom_so[i]. The domain's flip-flops are assigned to the
 four capture groups, one per dom_clk bit. Outside a session and during any reset

@@ -4,7 +4,7 @@
 set -u
 cd "$(dirname "$0")/.."
 
-BUILD=${BUILD:-build/top}
+BUILD=${BUILD:-build}/top
 RTL_LIST=${RTL_LIST:-${RTL_DIR:-rtl}/wtn.f}
 JOBS=${JOBS:-$(nproc)}
 CASES=${CASES:-build/cases}

@@ -109,6 +109,8 @@ def draw(unit, count, test):
 
 
 def run_one(row):
+    if row["test"].startswith("waived"):
+        return "waived"
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -138,12 +140,14 @@ def run(units):
     workers = max(1, (os.cpu_count() or 2) // 2)
     with ThreadPoolExecutor(workers) as pool:
         verdicts = list(pool.map(run_one, rows))
-    killed = 0
+    killed = waived = 0
     for row, verdict in zip(rows, verdicts):
         killed += verdict == "killed"
+        waived += verdict == "waived"
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-    print(f"{killed} passed, {len(rows) - killed} failed")
-    return killed == len(rows)
+    print(f"{waived} waived, listed with their reasons in {TABLE.relative_to(ROOT)}")
+    print(f"{killed} passed, {len(rows) - killed - waived} failed")
+    return killed + waived == len(rows)
 
 
 if __name__ == "__main__":

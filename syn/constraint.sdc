@@ -1,0 +1,81 @@
+current_design wtn_top
+
+# clocks
+set sys_period 15.625
+set tst_period 31.25
+set tck_period 62.5
+
+create_clock -name clk_sys -period $sys_period [get_ports clk_sys]
+create_clock -name clk_tst -period $tst_period [get_ports clk_tst]
+create_clock -name tck -period $tck_period [get_ports tck]
+
+# clock mux in wtn_occ
+# The mux output is the OR of two gated clocks, so each gate output carries its own generated
+# clock. Everything clocked from the mux, and each dom_clk port, then times against the source
+# that really drives it.
+set mux_gate_sys [get_pins {u_occ.u_mux.u_gate_a.u_cell/GCLK}]
+set mux_gate_tst [get_pins {u_occ.u_mux.u_gate_b.u_cell/GCLK}]
+
+create_generated_clock -name clk_mux_sys -source [get_ports clk_sys] -divide_by 1 $mux_gate_sys
+create_generated_clock -name clk_mux_tst -source [get_ports clk_tst] -divide_by 1 $mux_gate_tst
+
+# The three sources come from separate oscillators or pins. Signals that cross between them go
+# through the wtn_sync family, or, inside wtn_occ, change only while the other clock is gated off.
+set_clock_groups -asynchronous \
+    -group [get_clocks {clk_sys clk_mux_sys}] \
+    -group [get_clocks {clk_tst clk_mux_tst}] \
+    -group [get_clocks {tck}]
+
+# port environment
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
+set_load 0.010 [all_outputs]
+
+# input and output delays
+# Maximum delays leave 30 % of the period to logic outside the block. The minimum input delay
+# and the output hold time stand for the shortest external path.
+set io_max_share 0.30
+set input_min 0.20
+set output_hold 0.20
+
+proc port_delays {clock period inputs outputs {options {}}} {
+  set max_delay [expr {$::io_max_share * $period}]
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock {*}$options -max $max_delay -add_delay $inputs
+    set_input_delay -clock $clock {*}$options -min $::input_min -add_delay $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock {*}$options -max $max_delay -add_delay $outputs
+    set_output_delay -clock $clock {*}$options -min [expr {-$::output_hold}] -add_delay $outputs
+  }
+}
+
+port_delays clk_sys $sys_period \
+    [get_ports {rst_sys_n psel penable pwrite paddr* pwdata* pstrb* pprot*
+                otp_prdata* otp_pready otp_pslverr qaccept_n qdeny qactive}] \
+    [get_ports {prdata* pready pslverr otp_psel otp_penable otp_pwrite otp_paddr* otp_pwdata*
+                otp_pstrb* otp_pprot* qreq_n fault_det fault_inf irq}]
+
+port_delays clk_tst $tst_period \
+    [get_ports {rst_tst_n ate_si*}] \
+    [get_ports {ate_so*}]
+
+port_delays tck $tck_period \
+    [get_ports {trst_n tms tdi}] \
+    {}
+
+# tdo and tdo_en change on the falling edge of tck
+port_delays tck $tck_period {} [get_ports {tdo tdo_en}] -clock_fall
+
+# domain scan and control ports
+# The domain shifts and captures on dom_clk, which runs through the mux and the group gates,
+# so these ports are timed against the clock as it leaves at each dom_clk port. dom_clk itself
+# is a clock output and has no port delay.
+set dom_inputs [get_ports {dom_so*}]
+set dom_outputs [get_ports {dom_se dom_si* dom_rst_n dom_test_mode dom_iso_en dom_hold_en
+                            dom_mem_bypass}]
+
+for {set group 0} {$group < 4} {incr group} {
+  set reference [list -reference_pin [get_ports "dom_clk\[$group\]"]]
+  port_delays clk_mux_sys $sys_period $dom_inputs $dom_outputs $reference
+  port_delays clk_mux_tst $tst_period $dom_inputs $dom_outputs $reference
+}
