@@ -14,7 +14,8 @@ CHK_F := -F $(RTL_DIR)/chk/wtn_chk.f
 MUTANT_UNITS ?=
 
 .PHONY: all ci lint elab test mutants tables synth pnr gl
-.PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-top faultcov
+.PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
+.PHONY: test-top faultcov
 
 all: lint elab test
 
@@ -52,7 +53,7 @@ test-cut: cut_check
 faultcov: $(CUT_NETLIST)
 	dv/tests/faultcov/run.sh
 
-test-unit: test-unit-occ test-unit-seq test-unit-gold
+test-unit: test-unit-occ test-unit-seq test-unit-gold test-unit-misr
 
 test-unit-occ:
 	dv/unit/run.sh occ
@@ -62,6 +63,9 @@ test-unit-seq:
 
 test-unit-gold:
 	dv/unit/run.sh gold
+
+test-unit-misr:
+	dv/unit/run.sh misr
 
 test-top:
 	dv/run_top.sh

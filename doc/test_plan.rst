@@ -25,11 +25,15 @@ core under test   make test-cut               The core under test's RTL against 
 fault coverage    make faultcov               Stuck-at and launch-on-capture transition coverage
                                               of the core under test over 8,192 PRPG patterns.
 wtn_occ           make test-unit-occ          Pulses per group, phases, trains, masks, stop, mux
-                                              switching, parked and restarted tester clock.
+                                              switching, parked and restarted tester clock, a
+                                              4 MHz tester clock, the stopped-clock threshold.
 wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl against the edge-exact
                                               timeline, PREDICT, refusals, aborts, Q-Channel.
 wtn_gold          make test-unit-gold         Record order and addresses, CRC, retries, PREADY
                                               timeout, prefetch and interval budgets.
+wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an independent MISR,
+                                              compactor and PRPG: signatures, masks, final and
+                                              interval compares and their timing.
 top level         make test-top               The LBIST tests below against the model.
 ================  ==========================  ================================================
 
@@ -96,6 +100,17 @@ them, not by a coverage tool: the coverage target is not built yet.
 * System reset in mid-session, in mid-handshake and with a RUN in the first
   cycle after it (reset_session, reset_handshake, unit seq reset).
 * The tester clock parked in mid-shift and restarted (unit occ tester_park).
+
+Mutants
+-------
+
+dv/mutants/mutants.tsv lists one-line RTL mutants, deliberate test bugs that
+are applied only to a copy of rtl/ by make mutants, with the test that must
+catch each. The lines were drawn with shuf from each built unit, half of them
+in control logic, and the fault comes from a fixed operator list in
+scripts/mutants.py. Two rows are waived as equivalent, with the reason in the
+table. The three units not built yet (wtn_dec, wtn_cmp, wtn_diag) get their
+seven rows when they are built.
 
 Not covered yet
 ---------------

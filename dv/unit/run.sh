@@ -24,6 +24,10 @@ case $unit in
     # the bench's c++ takes four times as long to build at -Os
     cflags=(-CFLAGS -O0)
     ;;
+  misr)
+    checkers=(wtn_misr_chk wtn_prpg_chk)
+    bench=(dv/unit/misr/misr_tb.sv)
+    ;;
   gold)
     checkers=(wtn_gold_chk)
     bench=(dv/unit/gold/gold_otp_pkg.sv dv/unit/gold/gold_otp.sv dv/unit/gold/gold_tb.sv)

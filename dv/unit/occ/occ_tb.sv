@@ -7,6 +7,7 @@ module occ_tb;
   localparam int unsigned SYS_HIGH = 7812;
   localparam int unsigned SYS_LOW = SYS_PERIOD - SYS_HIGH;
   localparam int unsigned TST_HALF = 15625;
+  localparam int unsigned SLOW_TST_HALF = 125000;
   localparam int unsigned STOP_CYCLES = 16;
   localparam int unsigned MAX_EDGES = 1 << 20;
 
@@ -34,6 +35,8 @@ module occ_tb;
   // clocks
   bit tester_running;
   int unsigned tester_offset;
+  int unsigned tester_half;
+  int unsigned tester_rises;
   realtime last_tester_rise;
   realtime last_tester_fall;
 
@@ -57,9 +60,10 @@ module occ_tb;
       end
       clk_tst = 1;
       last_tester_rise = $realtime;
-      #TST_HALF clk_tst = 0;
+      tester_rises++;
+      #tester_half clk_tst = 0;
       last_tester_fall = $realtime;
-      #TST_HALF;
+      #tester_half;
     end
   end
 
@@ -213,7 +217,7 @@ module occ_tb;
       fall  = $realtime;
       if (!source_tester && width != SYS_HIGH)
         error($sformatf("group %0d system pulse of %0t ps", g, width));
-      if (source_tester && width != TST_HALF)
+      if (source_tester && width != tester_half)
         error($sformatf("group %0d tester pulse of %0t ps", g, width));
     end
   end
@@ -432,10 +436,94 @@ module occ_tb;
       error("no tester pulse reached dom_clk while the tester clock was selected");
   endtask
 
+  // a running 4 MHz tester clock is never taken for a stopped one
+  task automatic test_slow_tester();
+    localparam int unsigned SHIFT_CYCLES = 48;
+    int unsigned switch_limit;
+    switch_limit = 16 * 2 * SLOW_TST_HALF / SYS_PERIOD;
+    tester_half = SLOW_TST_HALF;
+    tester_running = 1;
+    repeat (10) tick();
+    for (int n = 0; n < 4; n++) begin
+      int unsigned rises_before;
+      int unsigned rises;
+      int unsigned waited;
+      int unsigned tester_before[NUM_GROUPS];
+      int unsigned system_before[NUM_GROUPS];
+      occ_if.func  = 0;
+      occ_if.shift = 1;
+      tick();
+      compare_enable = 0;
+      select_tester(1, switch_limit);
+      system_before = system_pulses;
+
+      // the tester half needs a few tester edges of its own before the first pulse
+      rises_before = tester_rises;
+      tester_before = tester_pulses;
+      waited = 0;
+      while (tester_pulses[0] == tester_before[0] && waited < switch_limit) begin
+        tick();
+        waited++;
+      end
+      $display("shift %0d: first tester pulse %0d tester cycles after ate_on_tst", n,
+               tester_rises - rises_before);
+
+      // every dom_clk pulse of the shift is a tester pulse
+      @(negedge clk_tst);
+      rises_before  = tester_rises;
+      tester_before = tester_pulses;
+      while (tester_rises - rises_before < SHIFT_CYCLES + 8 * n) begin
+        tick();
+        if (!occ_if.ate_on_tst) error("ate_on_tst cleared while the tester clock runs");
+      end
+      @(negedge clk_tst);
+      rises = tester_rises - rises_before;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (system_pulses[g] != system_before[g])
+          error($sformatf(
+                "group %0d: %0d clk_sys pulses with the tester clock selected",
+                g,
+                system_pulses[g] - system_before[g]
+                ));
+        if (tester_pulses[g] - tester_before[g] != rises)
+          error($sformatf(
+                "group %0d: %0d tester pulses for %0d tester cycles",
+                g,
+                tester_pulses[g] - tester_before[g],
+                rises
+                ));
+      end
+      $display("shift %0d: %0d tester cycles, %0d tester pulses on group 0", n, rises,
+               tester_pulses[0] - tester_before[0]);
+
+      // odd rounds end like a session, with stop and the deselect together
+      repeat ($urandom_range(0, 2 * SLOW_TST_HALF / SYS_PERIOD)) tick();
+      if (n % 2) begin
+        occ_if.stop = 1;
+        occ_if.shift = 0;
+        occ_if.ate_sel_tst = 0;
+        tick();
+        occ_if.stop = 0;
+      end
+      select_tester(0, switch_limit);
+      repeat (4) tick();
+      compare_enable = 1;
+      occ_if.shift = 0;
+      occ_if.func = 1;
+      repeat ($urandom_range(4, 30)) tick();
+    end
+  endtask
+
   // tester parks clk_tst low in mid-shift, the session ends, then clk_tst restarts
+  // the specification declares clk_tst stopped only after STOP_CYCLES clk_sys
+  // cycles without a tester edge
+  realtime on_tst_fall;
+  always @(negedge occ_if.ate_on_tst) on_tst_fall = $realtime;
+
   task automatic test_tester_park();
     for (int n = 0; n < 8; n++) begin
       int unsigned tester_before;
+      realtime parked_rise;
       occ_if.func = 0;
       occ_if.shift = 1;
       tester_running = 1;
@@ -445,6 +533,7 @@ module occ_tb;
       repeat ($urandom_range(6, 40)) tick();
       @(negedge clk_tst);
       tester_running = 0;
+      parked_rise = last_tester_rise;
       repeat ($urandom_range(0, 10)) tick();
 
       // forced deselect
@@ -454,6 +543,8 @@ module occ_tb;
       tick();
       occ_if.stop = 0;
       select_tester(0, STOP_CYCLES + 40);
+      if (on_tst_fall - parked_rise < STOP_CYCLES * SYS_PERIOD)
+        error($sformatf("tester clock declared stopped %0t after its last edge", on_tst_fall - parked_rise));
       repeat (3) tick();
       compare_enable = 1;
       occ_if.func = 1;
@@ -514,6 +605,8 @@ module occ_tb;
     tester_running = 0;
     trains = 0;
     trains_busy_seen = 0;
+    tester_half = TST_HALF;
+    tester_rises = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -544,6 +637,7 @@ module occ_tb;
       "reset": test_reset();
       "mux_switch": test_mux_switch();
       "tester_park": test_tester_park();
+      "slow_tester": test_slow_tester();
       "random": test_random(1);
       "random_noreset": test_random(0);
       default: error($sformatf("unknown test %s", test_name));

@@ -1,0 +1,591 @@
+`timescale 1ps / 1ps
+
+module misr_tb;
+  import wtn_pkg::*;
+  import wtn_tables_pkg::*;
+
+  localparam int unsigned HIGH_TIME = 7812;
+  localparam int unsigned LOW_TIME = 7813;
+  localparam int unsigned MIN_WINDOW = 2 * SE_SETTLE + 1;
+  localparam int unsigned MAX_WINDOW = 2 * SE_SETTLE + NUM_GROUPS * MAX_PULSES;
+
+  logic clk;
+  logic rst;
+  logic [NUM_CHAINS-1:0] dom_so;
+
+  wtn_misr_if misr_if ();
+  wtn_mask_if mask_if ();
+  wtn_prpg_if prpg_if ();
+  wtn_ctrl_if ctrl_if ();
+
+  wtn_misr u_misr (
+      .clk(clk),
+      .rst(rst),
+      .dom_so(dom_so),
+      .misr_if(misr_if),
+      .mask_if(mask_if),
+      .ctrl_if(ctrl_if)
+  );
+
+  wtn_prpg u_prpg (
+      .clk(clk),
+      .rst(rst),
+      .prpg_if(prpg_if)
+  );
+
+  initial begin
+    clk = 0;
+    forever begin
+      #LOW_TIME clk = 1;
+      #HIGH_TIME clk = 0;
+    end
+  end
+
+  int unsigned cycle;
+  int unsigned errors;
+  string test_name;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40) $display("[%0d] error: %s", cycle, text);
+  endtask
+
+  // reference functions
+  function automatic logic [LFSR_WIDTH-1:0] prpg_step(input logic [LFSR_WIDTH-1:0] state);
+    return {state[62:0], state[63] ^ state[62] ^ state[60] ^ state[59]};
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] phase_shift(input logic [LFSR_WIDTH-1:0] state);
+    logic [NUM_CHAINS-1:0] bits;
+    for (int i = 0; i < NUM_CHAINS; i++)
+    bits[i] = state[PRPG_SHIFTER[i][0]] ^ state[PRPG_SHIFTER[i][1]] ^ state[PRPG_SHIFTER[i][2]];
+    return bits;
+  endfunction
+
+  function automatic logic [LFSR_WIDTH-1:0] compact(input logic [NUM_CHAINS-1:0] so,
+                                                    input logic [NUM_CHAINS-1:0] mask);
+    logic [LFSR_WIDTH-1:0] inputs;
+    inputs = '0;
+    for (int i = 0; i < NUM_CHAINS; i++) begin
+      if (so[i] && !mask[i]) begin
+        for (int n = 0; n < 3; n++) inputs[SPACE_COMPACTOR[i][n]] = !inputs[SPACE_COMPACTOR[i][n]];
+      end
+    end
+    return inputs;
+  endfunction
+
+  function automatic logic [LFSR_WIDTH-1:0] misr_step(input logic [LFSR_WIDTH-1:0] value,
+                                                      input logic [LFSR_WIDTH-1:0] inputs);
+    logic [LFSR_WIDTH-1:0] next;
+    next = value << 1;
+    if (value[LFSR_WIDTH-1]) next = next ^ 64'h1B;
+    return next ^ inputs;
+  endfunction
+
+  function automatic logic [LFSR_WIDTH-1:0] random_word();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] random_chains();
+    logic [NUM_CHAINS-1:0] bits;
+    for (int n = 0; n < NUM_CHAINS; n += 32) bits[n+:32] = $urandom();
+    return bits;
+  endfunction
+
+  // edge model, advanced at every falling edge with the inputs the next edge samples
+  logic [LFSR_WIDTH-1:0] model_misr;
+  logic [LFSR_WIDTH-1:0] model_golden;
+  logic [NUM_CHAINS-1:0] model_so;
+  bit model_step;
+  bit final_stage[2];
+  bit interval_stage[2];
+  logic [LFSR_WIDTH-1:0] interval_expected[2];
+  bit model_final_done;
+  bit model_final_fail;
+  bit model_interval_done;
+  bit model_interval_fail;
+  logic [LFSR_WIDTH-1:0] model_state;
+  logic [NUM_CHAINS-1:0] model_scan_in;
+  bit prpg_known;
+  int unsigned interval_hold;
+  logic [LFSR_WIDTH-1:0] interval_held;
+
+  // strobes seen since the driver last looked
+  bit final_seen[$];
+  bit interval_seen[$];
+  int unsigned signature_checks;
+  int unsigned prpg_checks;
+  int unsigned finals_checked;
+  int unsigned intervals_checked;
+
+  always @(negedge clk) begin
+    cycle++;
+
+    // outputs registered at the last edge
+    if (misr_if.signature !== model_misr)
+      error($sformatf("signature %h, expected %h", misr_if.signature, model_misr));
+    if (ctrl_if.misr_value !== model_misr)
+      error($sformatf("misr_value %h, expected %h", ctrl_if.misr_value, model_misr));
+    signature_checks++;
+    if (misr_if.final_done !== model_final_done)
+      error($sformatf("final_done %b, expected %b", misr_if.final_done, model_final_done));
+    else if (model_final_done && misr_if.final_fail !== model_final_fail)
+      error($sformatf("final_fail %b, expected %b", misr_if.final_fail, model_final_fail));
+    if (!model_final_done && misr_if.final_fail !== 1'b0) error("final_fail without final_done");
+    if (misr_if.interval_done !== model_interval_done)
+      error($sformatf("interval_done %b, expected %b", misr_if.interval_done, model_interval_done));
+    else if (model_interval_done && misr_if.interval_fail !== model_interval_fail)
+      error($sformatf("interval_fail %b, expected %b", misr_if.interval_fail, model_interval_fail));
+    if (!model_interval_done && misr_if.interval_fail !== 1'b0)
+      error("interval_fail without interval_done");
+    if (misr_if.final_done) final_seen.push_back(misr_if.final_fail);
+    if (misr_if.interval_done) interval_seen.push_back(misr_if.interval_fail);
+    if (model_final_done) finals_checked++;
+    if (model_interval_done) intervals_checked++;
+    if (prpg_known) begin
+      if (prpg_if.state !== model_state)
+        error($sformatf("prpg state %h, expected %h", prpg_if.state, model_state));
+      if (prpg_if.scan_in !== model_scan_in)
+        error($sformatf("scan_in %h, expected %h", prpg_if.scan_in, model_scan_in));
+      prpg_checks++;
+    end
+
+    // next edge
+    if (rst) begin
+      model_misr = '0;
+      model_step = 0;
+      final_stage = '{0, 0};
+      interval_stage = '{0, 0};
+      model_final_done = 0;
+      model_final_fail = 0;
+      model_interval_done = 0;
+      model_interval_fail = 0;
+      prpg_known = 0;
+      interval_hold = 0;
+    end else begin
+      model_final_done = final_stage[1];
+      model_final_fail = final_stage[1] && model_misr != model_golden;
+      model_interval_done = interval_stage[1];
+      model_interval_fail = interval_stage[1] && model_misr != interval_expected[1];
+      final_stage[1] = final_stage[0];
+      final_stage[0] = misr_if.unload && misr_if.slice_last;
+      interval_stage[1] = interval_stage[0];
+      interval_expected[1] = interval_expected[0];
+      interval_stage[0] = misr_if.unload && misr_if.interval_last && misr_if.interval_compare;
+      interval_expected[0] = misr_if.interval_sig;
+      if (interval_stage[0]) begin
+        interval_hold = 3;
+        interval_held = misr_if.interval_sig;
+      end
+      if (misr_if.load) model_misr = '0;
+      else if (model_step)
+        model_misr = misr_step(model_misr, compact(model_so, mask_if.chain_mask));
+      if (misr_if.load) model_golden = misr_if.golden;
+      model_step = misr_if.unload;
+      if (misr_if.unload) model_so = dom_so;
+
+      if (prpg_if.load) begin
+        model_state = prpg_step(prpg_if.seed);
+        model_scan_in = phase_shift(prpg_if.seed);
+        prpg_known = 1;
+      end else if (prpg_if.shift) begin
+        model_scan_in = phase_shift(model_state);
+        model_state   = prpg_step(model_state);
+      end
+    end
+  end
+
+  // interval_sig must hold for two edges after its interval's last unload
+  always @(posedge clk) begin
+    if (interval_hold > 0) begin
+      if (misr_if.interval_sig !== interval_held)
+        error("bench changed interval_sig inside its window");
+      interval_hold--;
+    end
+  end
+
+  // slice plan
+  int unsigned pats;
+  int unsigned chain_len;
+  int unsigned window;
+  int unsigned gap_extra;
+  bit diag;
+  bit golden_match;
+  bit interval_match[MAX_INTERVALS];
+  logic [LFSR_WIDTH-1:0] seed;
+  logic [NUM_CHAINS-1:0] chain_mask;
+  logic [NUM_CHAINS-1:0] response[];
+  logic [LFSR_WIDTH-1:0] snapshot[MAX_INTERVALS];
+  logic [LFSR_WIDTH-1:0] final_signature;
+  int unsigned slices_run;
+  int unsigned slices_failing;
+  int unsigned intervals_failing;
+
+  function automatic void plan_slice(input int unsigned pattern_count, input int unsigned length,
+                                     input bit diagnostic, input bit match,
+                                     input int fail_interval);
+    logic [LFSR_WIDTH-1:0] value;
+    pats = pattern_count;
+    chain_len = length;
+    diag = diagnostic;
+    golden_match = match;
+    do seed = random_word(); while (seed == '0);
+    response = new[pats * chain_len];
+    foreach (response[n]) response[n] = random_chains();
+    value = '0;
+    for (int p = 0; p < pats; p++) begin
+      for (int j = 0; j < chain_len; j++)
+      value = misr_step(value, compact(response[p*chain_len+j], chain_mask));
+      if (p % INTERVAL_PATS == INTERVAL_PATS - 1) snapshot[p/INTERVAL_PATS] = value;
+    end
+    final_signature = value;
+    for (int k = 0; k < MAX_INTERVALS; k++) interval_match[k] = k != fail_interval;
+  endfunction
+
+  function automatic logic [LFSR_WIDTH-1:0] corrupt(input logic [LFSR_WIDTH-1:0] value);
+    logic [LFSR_WIDTH-1:0] flip;
+    do
+    flip = $urandom_range(3) == 0 ? random_word() : LFSR_WIDTH'(1) << $urandom_range(63);
+    while (flip == '0);
+    return value ^ flip;
+  endfunction
+
+  // stimulus, changed just after each rising edge
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // idle cycle: everything outside a sampling window is noise
+  task automatic idle(input bit hold_interval);
+    misr_if.load = 0;
+    misr_if.unload = 0;
+    misr_if.pattern_last = 0;
+    misr_if.interval_last = 0;
+    misr_if.slice_last = 0;
+    misr_if.golden = random_word();
+    if (!hold_interval) misr_if.interval_sig = random_word();
+    prpg_if.load = 0;
+    prpg_if.shift = 0;
+    prpg_if.seed = random_word();
+    dom_so = random_chains();
+    tick();
+  endtask
+
+  // one slice from its load to its last shift edge, with an optional reset after stop_after cycles
+  task automatic run_slice(input int stop_after);
+    logic [LFSR_WIDTH-1:0] sequence_state;
+    logic [LFSR_WIDTH-1:0] golden;
+    int unsigned shifts;
+    int unsigned elapsed;
+    int unsigned hold;
+    bit results_ok;
+
+    golden = golden_match ? final_signature : corrupt(final_signature);
+    final_seen.delete();
+    interval_seen.delete();
+    elapsed = 0;
+
+    // slice load
+    misr_if.load = 1;
+    misr_if.golden = golden;
+    misr_if.interval_compare = diag;
+    prpg_if.load = 1;
+    prpg_if.seed = seed;
+    mask_if.chain_mask = chain_mask;
+    dom_so = random_chains();
+    tick();
+    sequence_state = seed;
+    shifts = 0;
+    hold = 0;
+
+    for (int w = 0; w <= pats; w++) begin
+      int unsigned gap;
+      gap = w == 0 ? $urandom_range(0, 2) : window + $urandom_range(0, gap_extra);
+      repeat (gap) begin
+        idle(hold > 0);
+        if (hold > 0) hold--;
+        elapsed++;
+        if (stop_after >= 0 && elapsed == stop_after) return;
+      end
+
+      for (int j = 0; j < chain_len; j++) begin
+        bit last;
+        int unsigned pattern;
+        last = w > 0 && j == chain_len - 1;
+        pattern = w - 1;
+
+        // scan-in before the shift edge
+        if (prpg_if.scan_in !== phase_shift(sequence_state))
+          error($sformatf("scan_in before shift %0d is not PS(S_%0d)", shifts, shifts));
+        sequence_state = prpg_step(sequence_state);
+        shifts++;
+
+        misr_if.load = 0;
+        misr_if.golden = random_word();
+        misr_if.unload = w > 0;
+        misr_if.pattern_last = last;
+        misr_if.interval_last = last && pattern % INTERVAL_PATS == INTERVAL_PATS - 1;
+        misr_if.slice_last = last && w == pats;
+        if (misr_if.interval_last) begin
+          int unsigned k;
+          k = pattern / INTERVAL_PATS;
+          misr_if.interval_sig = interval_match[k] ? snapshot[k] : corrupt(snapshot[k]);
+          hold = 2;
+        end else begin
+          misr_if.interval_sig = random_word();
+        end
+        prpg_if.load = 0;
+        prpg_if.shift = 1;
+        prpg_if.seed = random_word();
+        dom_so = w > 0 ? response[pattern*chain_len+j] : random_chains();
+        tick();
+        elapsed++;
+        if (stop_after >= 0 && elapsed == stop_after) return;
+      end
+    end
+
+    // compare at e_last + 2, seen before the next load at e_last + K_SLICE
+    repeat (K_SLICE - 1) begin
+      idle(hold > 0);
+      if (hold > 0) hold--;
+    end
+    slices_run++;
+    results_ok = 1;
+    if (final_seen.size() != 1) begin
+      error($sformatf("%0d final compares for one slice", final_seen.size()));
+      results_ok = 0;
+    end else if (final_seen[0] != !golden_match) begin
+      error(
+          $sformatf(
+          "final_fail %b with a %s golden", final_seen[0], golden_match ? "matching" : "mismatching"
+          ));
+      results_ok = 0;
+    end
+    if (!golden_match) slices_failing++;
+    if (!diag && interval_seen.size() != 0) begin
+      error("interval compare outside a diagnostic session");
+      results_ok = 0;
+    end
+    if (diag) begin
+      if (interval_seen.size() != pats / INTERVAL_PATS) begin
+        error($sformatf(
+              "%0d interval compares for %0d intervals", interval_seen.size(), pats / INTERVAL_PATS
+              ));
+        results_ok = 0;
+      end else begin
+        foreach (interval_seen[k]) begin
+          if (interval_seen[k] != !interval_match[k]) begin
+            error($sformatf(
+                  "interval %0d: interval_fail %b, expected %b",
+                  k,
+                  interval_seen[k],
+                  !interval_match[k]
+                  ));
+            results_ok = 0;
+          end
+          if (!interval_match[k]) intervals_failing++;
+        end
+      end
+    end
+    if (!results_ok)
+      $display(
+          "slice %0d: P %0d C %0d W %0d diag %0b mask %h",
+          slices_run - 1,
+          pats,
+          chain_len,
+          window,
+          diag,
+          chain_mask
+      );
+  endtask
+
+  function automatic logic [NUM_CHAINS-1:0] random_mask(input int unsigned percent);
+    logic [NUM_CHAINS-1:0] mask;
+    for (int i = 0; i < NUM_CHAINS; i++) mask[i] = $urandom_range(99) < percent;
+    return mask;
+  endfunction
+
+  function automatic int unsigned random_pats(input int unsigned most);
+    return INTERVAL_PATS * $urandom_range(1, most / INTERVAL_PATS);
+  endfunction
+
+  // one slice with random geometry; fail_interval -1 matches every interval
+  task automatic random_slice(input int unsigned most_pats, input int unsigned most_length,
+                              input bit diagnostic, input bit match, input int fail_interval,
+                              input int unsigned mask_percent);
+    int unsigned count;
+    count = random_pats(most_pats);
+    window = $urandom_range(MIN_WINDOW, MAX_WINDOW);
+    chain_mask = random_mask(mask_percent);
+    plan_slice(count, $urandom_range(1, most_length), diagnostic, match,
+               fail_interval >= 0 ? fail_interval % (count / INTERVAL_PATS) : -1);
+    run_slice(-1);
+    repeat ($urandom_range(0, 3)) idle(0);
+  endtask
+
+  task automatic test_slices(input bit mismatches);
+    gap_extra = 6;
+    for (int n = 0; n < 24; n++)
+      random_slice(64, 24, 0, mismatches ? $urandom_range(1) : 1, -1, $urandom_range(0, 30));
+    if (mismatches && slices_failing == 0) begin
+      gap_extra = 0;
+      random_slice(32, 8, 0, 0, -1, 10);
+    end
+  endtask
+
+  // every interval compared; one chosen interval of most slices mismatches
+  task automatic test_diag();
+    gap_extra = 4;
+    for (int n = 0; n < 12; n++) begin
+      int fail_interval;
+      fail_interval = n % 4 == 0 ? -1 : int'($urandom_range(63));
+      random_slice(192, 12, 1, $urandom_range(1), fail_interval, $urandom_range(0, 20));
+    end
+  endtask
+
+  task automatic test_mask();
+    int unsigned percents[6] = '{0, 100, 50, 95, 5, 100};
+    gap_extra = 3;
+    foreach (percents[n]) begin
+      random_slice(48, 16, 0, 1, -1, percents[n]);
+      random_slice(48, 16, 1, 0, $urandom_range(2), percents[n]);
+    end
+    // one chain open at a time
+    for (int n = 0; n < 8; n++) begin
+      window = MIN_WINDOW;
+      chain_mask = '1;
+      chain_mask[$urandom_range(NUM_CHAINS-1)] = 0;
+      plan_slice(16, $urandom_range(1, 10), 0, 1, -1);
+      run_slice(-1);
+    end
+  endtask
+
+  // shortest gaps, single-bit chains and long idle stretches
+  task automatic test_gaps();
+    for (int n = 0; n < 16; n++) begin
+      gap_extra = n % 2 ? 0 : 40;
+      window = n % 4 < 2 ? MIN_WINDOW : $urandom_range(MIN_WINDOW, MAX_WINDOW);
+      chain_mask = random_mask(10);
+      plan_slice(random_pats(64), n % 3 == 0 ? 1 : $urandom_range(1, 4), n % 2, $urandom_range(1),
+                 n % 3 == 0 ? -1 : int'($urandom_range(3)));
+      run_slice(-1);
+      if (n % 2) repeat ($urandom_range(0, 60)) idle(0);
+    end
+  endtask
+
+  task automatic test_full_slice(input int unsigned count, input int unsigned length);
+    gap_extra = 0;
+    window = 6;
+    chain_mask = random_mask(3);
+    plan_slice(count, length, 1, 0, int'($urandom_range(count / INTERVAL_PATS - 1)));
+    run_slice(-1);
+    chain_mask = random_mask(3);
+    plan_slice(count, length, 0, 1, -1);
+    run_slice(-1);
+  endtask
+
+  // reset anywhere in a slice, then a clean slice
+  task automatic test_reset();
+    gap_extra = 3;
+    for (int n = 0; n < 20; n++) begin
+      int unsigned count;
+      int unsigned length;
+      count = random_pats(48);
+      length = $urandom_range(1, 8);
+      window = $urandom_range(MIN_WINDOW, MAX_WINDOW);
+      chain_mask = random_mask(10);
+      plan_slice(count, length, 1, 0, 0);
+      run_slice($urandom_range(1, (count + 1) * (length + window + gap_extra) + 4));
+      rst = 1;
+      idle(0);
+      repeat ($urandom_range(0, 3)) idle(0);
+      rst = 0;
+      if (misr_if.final_done || misr_if.interval_done) error("compare strobe right after reset");
+      repeat ($urandom_range(0, 4)) idle(0);
+      random_slice(48, 8, 1, $urandom_range(1), $urandom_range(3), 10);
+    end
+  endtask
+
+  // the shared compactor table as the specification describes it
+  task automatic check_compactor_table();
+    int unsigned load[LFSR_WIDTH];
+    load = '{default: 0};
+    for (int i = 0; i < NUM_CHAINS; i++) begin
+      logic [5:0] first;
+      logic [5:0] second;
+      logic [5:0] third;
+      first  = SPACE_COMPACTOR[i][0];
+      second = SPACE_COMPACTOR[i][1];
+      third  = SPACE_COMPACTOR[i][2];
+      if (first == second || first == third || second == third)
+        error($sformatf("compactor row %0d repeats an input", i));
+      for (int n = 0; n < 3; n++) load[SPACE_COMPACTOR[i][n]]++;
+    end
+    foreach (load[k])
+      if (load[k] > 8) error($sformatf("misr input %0d takes %0d chains", k, load[k]));
+  endtask
+
+  initial begin
+    int unsigned test_seed;
+    errors = 0;
+    cycle = 0;
+    slices_run = 0;
+    slices_failing = 0;
+    intervals_failing = 0;
+    signature_checks = 0;
+    prpg_checks = 0;
+    finals_checked = 0;
+    intervals_checked = 0;
+    model_misr = '0;
+    model_golden = '0;
+    model_so = '0;
+    model_step = 0;
+    prpg_known = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "slices";
+    if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
+    void'($urandom(test_seed));
+
+    ctrl_if.cfg = '0;
+    mask_if.chain_mask = '0;
+    mask_if.ate_mask = '0;
+    misr_if.interval_compare = 0;
+    rst = 1;
+    idle(0);
+    idle(0);
+    idle(0);
+    rst = 0;
+    idle(0);
+    if (misr_if.signature !== '0 || ctrl_if.misr_value !== '0) error("misr not 0 after reset");
+    check_compactor_table();
+
+    case (test_name)
+      "slices": test_slices(0);
+      "slices_fail": test_slices(1);
+      "diag": test_diag();
+      "mask": test_mask();
+      "gaps": test_gaps();
+      "full_slice": test_full_slice(256, 150);
+      "long_slice": test_full_slice(1024, 150);
+      "reset": test_reset();
+      default: error($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (6) idle(0);
+    $display("slices %0d (%0d failing), intervals failing %0d, finals %0d, intervals %0d",
+             slices_run, slices_failing, intervals_failing, finals_checked, intervals_checked);
+    $display("signature checks %0d, prpg checks %0d", signature_checks, prpg_checks);
+    if (slices_run == 0 || finals_checked == 0 || prpg_checks == 0) error("nothing compared");
+    if (errors == 0) $display("PASS %s seed %0d", test_name, test_seed);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, test_seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(HIGH_TIME + LOW_TIME) * 2_000_000);
+    $display("error: cycle watchdog");
+    $display("FAIL %s (cycle watchdog)", test_name);
+    $finish;
+  end
+
+endmodule

@@ -95,7 +95,7 @@ that fail on purpose and do not fail CI.
 - ATE compression (framer, wtn_dec, wtn_cmp, COMP_CFG) is not built yet. ate_so is held at 0, COMP_STATUS reports only K_MIN, and the encoding target is not measured.
 - Diagnosis (wtn_diag, capture buffer, diagnostic session) is not built yet. DIAG and DIAG_DATA read 0, and the tests diag and diag_no_fail of the wtn_seq bench fail for that reason.
 - The TAP and the SIB register network are not built yet. tdo and tdo_en are held at 0. Review cases R12 and R14 have no test.
-- The interval compare of wtn_misr is reached only by a diagnostic session, which is not built, so no top-level test exercises it.
+- The interval compare of wtn_misr is reached only by a diagnostic session, which is not built, so only the wtn_misr unit bench exercises it.
 - The coverage and formal targets of the requirements are not set up yet. They join CI once every unit runs at the top level.
 - The session watchdog cannot be triggered by a correct design, so no test has made it fire.
 - In ATE mode, not built yet, a system reset while the tester clock owns the domain with clk_tst parked brings the group clocks back only about 21 cycles after the reset ends, and a stop takes two to three tester pulses. The ATE abort time has not been measured.
