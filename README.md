@@ -87,6 +87,33 @@ test's capture netlist, uncollapsed, and treats the three masked chains as
 unobserved. Faults on the scan-enable, reset and test-mode logic are not in
 the list, because the capture netlist ties those signals.
 
+## Synthesis and layout
+
+`make synth` and `make pnr` run the stock OpenROAD flow on IHP SG13G2 in
+build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
+full size. clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz, asynchronous to
+each other. Every port has separate minimum and maximum delays. The clock
+gates are sg13g2_slgcp_1 cells, and the two gated outputs of the clock mux are
+generated clocks. `make gl` starts the synthesized netlist from X in Icarus
+with the kit's cell models and checks that every control output is known after
+reset (17 checks). Neither target is part of CI.
+
+| Figure | Value | Measured by |
+|---|---|---|
+| Cells after synthesis | 18,419 | make synth |
+| Cell area after synthesis | 273,133 um2 | make synth |
+| Setup slack before placement (ideal clocks), slow / fast | 2.31 / 4.60 ns | make synth |
+| Unrouted nets, router DRC violations, antenna violations | 0, 0, 0 | make pnr |
+| Setup slack after routing, slow / fast | 2.23 / 4.56 ns | make pnr |
+| Hold slack after routing, slow / fast | 0.32 / -0.03 ns | make pnr |
+| Netlist from X: control outputs known after reset | 17 of 17 checks | make gl |
+
+The layout and the netlist check ran on the RTL before the last fixes of this
+release (OTP master idle in reset, OTP error reporting, DIAG_DATA wait state,
+capture schedule in reset), which synthesis grew from 18,040 to 18,419 cells.
+They have not been run again since. The finish stage, KLayout DRC and LVS and a
+top-level test on the routed netlist have not been run.
+
 ## Known issues
 
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
@@ -99,6 +126,7 @@ that fail on purpose and do not fail CI.
 - The coverage and formal targets of the requirements are not set up yet. They join CI once every unit runs at the top level.
 - The session watchdog cannot be triggered by a correct design, so no test has made it fire.
 - In ATE mode, not built yet, a system reset while the tester clock owns the domain with clk_tst parked brings the group clocks back only about 21 cycles after the reset ends, and a stop takes two to three tester pulses. The ATE abort time has not been measured.
+- After routing, the fast corner misses hold by 0.03 ns from u_occ.group_on to u_occ.group_enable, where clk_sys meets the later clock-mux tree. The flow repairs hold before routing only. Best figure: -0.03 ns, make pnr.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
 - The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON test takes about 90 seconds.
