@@ -1,5 +1,4 @@
-# whole design: no latch but the clock-gate latch, no loop, no undriven or multiply driven net
-read_slang -F rtl/wtn.f --top wtn_top
+# run by make elab after read_slang: no latch but the clock-gate latch, no loop, no undriven or multiply driven net
 hierarchy -check -top wtn_top
 proc
 opt_clean

@@ -9,6 +9,7 @@ $(CUT_NETLIST): $(CUT_RTL) dv/cut/cut_capture.sv dv/model/synth_cut.ys
 	yosys -q -l $(CUT_BUILD)/synth.log -s dv/model/synth_cut.ys
 
 $(CUT_CHECK_SIM): $(CUT_RTL) dv/cut/cut_hold_check.sv dv/cut/cut_bind.sv dv/tests/cut_check/cut_check_tb.sv
+	mkdir -p $(CUT_BUILD)/cut_check/obj
 	verilator --binary --timing --assert -O3 -j 0 -Wno-fatal -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
 	  -f dv/cut/cut.f dv/cut/cut_hold_check.sv dv/cut/cut_bind.sv dv/tests/cut_check/cut_check_tb.sv \
 	  --top-module cut_check_tb -Mdir $(CUT_BUILD)/cut_check/obj -o cut_check_tb
