@@ -15,7 +15,7 @@ MUTANT_UNITS ?=
 
 .PHONY: all ci lint elab test mutants tables synth pnr gl
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
-.PHONY: test-top faultcov
+.PHONY: test-unit-sync test-top faultcov
 
 all: lint elab test
 
@@ -53,7 +53,7 @@ test-cut: cut_check
 faultcov: $(CUT_NETLIST)
 	dv/tests/faultcov/run.sh
 
-test-unit: test-unit-occ test-unit-seq test-unit-gold test-unit-misr
+test-unit: test-unit-occ test-unit-seq test-unit-gold test-unit-misr test-unit-sync
 
 test-unit-occ:
 	dv/unit/run.sh occ
@@ -66,6 +66,9 @@ test-unit-gold:
 
 test-unit-misr:
 	dv/unit/run.sh misr
+
+test-unit-sync:
+	dv/unit/run.sh sync
 
 test-top:
 	dv/run_top.sh

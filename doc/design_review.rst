@@ -106,7 +106,7 @@ it.
        domain.
      - medium
      - A handshake whose source is reset in mid-transfer delivers nothing.
-     - Not built yet (TAP). wtn_sync_handshake drops a torn word by design, but no committed test resets its source in mid-transfer.
+     - wtn_sync_handshake unit bench, src_reset_sweep: a source reset at every offset after an accepted word delivers the whole word or nothing, never twice. The TAP itself is not built yet.
    * - R13
      - The forced deselect of a stopped tester clock could cut a runt if the clock
        restarted at that moment.
@@ -123,7 +123,7 @@ it.
      - The TAP and the JTAG and tester control flops that feed clk_sys are reset
        asynchronously. The system domain ignores their requests while their
        synchronized reset is asserted.
-     - Not built yet (TAP, ATE framer). The rule is in the specification, and wtn_sync_handshake and wtn_clk_mux carry the asynchronous source reset, without a committed test.
+     - Not built yet (TAP, ATE framer). The rule is in the specification, and wtn_sync_handshake and wtn_clk_mux carry the asynchronous source reset. The wtn_sync_handshake bench, async_reset_no_clock, holds the source in reset with no source clock and a request flop set at power-up and sees nothing delivered. It would pass without the asynchronous clear too, because the destination synchronizer also resets to 1.
    * - R15
      - A system reset in mid-shift released isolation, hold, bypass and test mode
        at once, while the domain still held scan data that its synchronous reset

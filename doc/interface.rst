@@ -93,13 +93,13 @@ every dom_clk is a free-running copy of clk_sys.
 Clock and reset domains
 -----------------------
 
-==========  ======================  ===========================================================
-Domain      Reset                   Contents seen at the ports
-==========  ======================  ===========================================================
-system      rst_sys_n               APB slave, OTP master, Q-Channel, domain control, dom_clk, fault lines, irq
-tester      rst_tst_n               ate_si, ate_so, the tester half of the clock mux
-JTAG        trst_n, Test-Logic-Reset TAP, tdo, tdo_en, COMP_CFG, the register network
-==========  ======================  ===========================================================
+==========  ========================  ==========================================================
+Domain      Reset                     Contents seen at the ports
+==========  ========================  ==========================================================
+system      rst_sys_n                 APB slave, OTP master, Q-Channel, domain control, dom_clk, fault lines, irq
+tester      rst_tst_n                 ate_si, ate_so, the tester half of the clock mux
+JTAG        trst_n, Test-Logic-Reset  TAP, tdo, tdo_en, COMP_CFG, the register network
+==========  ========================  ==========================================================
 
 Every reset input passes through a two-stage reset synchronizer. Resets are
 synchronous inside each domain, except the TAP controller, the JTAG registers
@@ -116,34 +116,34 @@ Register map
 The APB slave decodes paddr[11:0]. Registers are 32 bits at word addresses.
 Reserved bits read 0 and are ignored on writes.
 
-==========  ==============  ======  ============  ============================================
-Offset      Name            Access  Reset         Description
-==========  ==============  ======  ============  ============================================
-0x000       ID              RO      0x5754_4E01   Block identification.
-0x004       CFG_SESSION     RW      0x9604_0010   Session configuration.
-0x008       CFG_CAPTURE     RW      0x0000_2222   Capture trains.
-0x00C       CFG_QCH         RW      0x0010_1003   Q-Channel and domain reset.
-0x010       CFG_QTIMEOUT    RW      0x0001_0000   Q-Channel timeout in clk_sys cycles, bits [23:0].
-0x014       CFG_OTP_BASE    RW      0x0000_0000   OTP byte address of the record sets, bits [31:2].
-0x018       CFG_OTP         RW      0x0000_1002   OTP retries and PREADY timeout.
-0x01C       CFG_DIAG        RW      0x0000_0000   Bit 0 ENABLE: rerun the first failing slice.
-0x020       CMD             WO      0x0000_0000   Command. Reads return 0.
-0x024       STATUS          RO      see below     Session status.
-0x028       PREDICT         RO      0x0000_0000   Predicted session length in clk_sys cycles.
-0x02C       CYCLES          RO      0x0000_0000   Measured session length.
-0x030       FAIL_MAP        RO      0x0000_0000   Bit i: slice index i mismatched.
-0x034       ERR             RO      0x0000_0000   Error code and slice.
-0x038       FAULT           RW1C    0x0000_0000   Bit 0 DET, bit 1 INF. Drive fault_det and fault_inf.
-0x03C       IRQ_EN          RW      0x0000_0000   Interrupt enables, layout of IRQ_STATUS.
-0x040       IRQ_STATUS      RW1C    0x0000_0000   Bit 0 DONE, bit 1 ERR, bit 2 DIAG.
-0x044       DIAG            RO      0x0000_0000   Diagnosis result.
-0x048       DIAG_ROW        RW      0x0000_0000   Capture buffer row, bits [7:0], 0 to 149.
-0x04C       MISR_LO         RO      0x0000_0000   MISR bits [31:0], live.
-0x050       MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
-0x054       COMP_STATUS     RO      0x0000_0F00   ATE compression status.
-0x060-0x070 DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
-0x080-0x090 ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
-==========  ==============  ======  ============  ============================================
+===========  ==============  ======  ============  ============================================
+Offset       Name            Access  Reset         Description
+===========  ==============  ======  ============  ============================================
+0x000        ID              RO      0x5754_4E01   Block identification.
+0x004        CFG_SESSION     RW      0x9604_0010   Session configuration.
+0x008        CFG_CAPTURE     RW      0x0000_2222   Capture trains.
+0x00C        CFG_QCH         RW      0x0010_1003   Q-Channel and domain reset.
+0x010        CFG_QTIMEOUT    RW      0x0001_0000   Q-Channel timeout in clk_sys cycles, bits [23:0].
+0x014        CFG_OTP_BASE    RW      0x0000_0000   OTP byte address of the record sets, bits [31:2].
+0x018        CFG_OTP         RW      0x0000_1002   OTP retries and PREADY timeout.
+0x01C        CFG_DIAG        RW      0x0000_0000   Bit 0 ENABLE: rerun the first failing slice.
+0x020        CMD             WO      0x0000_0000   Command. Reads return 0.
+0x024        STATUS          RO      see below     Session status.
+0x028        PREDICT         RO      0x0000_0000   Predicted session length in clk_sys cycles.
+0x02C        CYCLES          RO      0x0000_0000   Measured session length.
+0x030        FAIL_MAP        RO      0x0000_0000   Bit i: slice index i mismatched.
+0x034        ERR             RO      0x0000_0000   Error code and slice.
+0x038        FAULT           RW1C    0x0000_0000   Bit 0 DET, bit 1 INF. Drive fault_det and fault_inf.
+0x03C        IRQ_EN          RW      0x0000_0000   Interrupt enables, layout of IRQ_STATUS.
+0x040        IRQ_STATUS      RW1C    0x0000_0000   Bit 0 DONE, bit 1 ERR, bit 2 DIAG.
+0x044        DIAG            RO      0x0000_0000   Diagnosis result.
+0x048        DIAG_ROW        RW      0x0000_0000   Capture buffer row, bits [7:0], 0 to 149.
+0x04C        MISR_LO         RO      0x0000_0000   MISR bits [31:0], live.
+0x050        MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
+0x054        COMP_STATUS     RO      0x0000_0F00   ATE compression status.
+0x060-0x070  DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
+0x080-0x090  ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
+===========  ==============  ======  ============  ============================================
 
 CFG_SESSION
 ^^^^^^^^^^^

@@ -34,6 +34,9 @@ wtn_gold          make test-unit-gold         Record order and addresses, CRC, r
 wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an independent MISR,
                                               compactor and PRPG: signatures, masks, final and
                                               interval compares and their timing.
+handshake         make test-unit-sync         Traffic, source reset at every offset, source held
+                                              in asynchronous reset with no clock, destination
+                                              resets.
 top level         make test-top               The LBIST tests below against the model.
 ================  ==========================  ================================================
 

@@ -28,6 +28,10 @@ case $unit in
     checkers=(wtn_misr_chk wtn_prpg_chk)
     bench=(dv/unit/misr/misr_tb.sv)
     ;;
+  sync)
+    checkers=(wtn_sync_chk)
+    bench=(dv/unit/sync/sync_tb.sv)
+    ;;
   gold)
     checkers=(wtn_gold_chk)
     bench=(dv/unit/gold/gold_otp_pkg.sv dv/unit/gold/gold_otp.sv dv/unit/gold/gold_tb.sv)
@@ -64,6 +68,10 @@ while read -r name seed; do
   if [[ $unit == gold ]]; then
     python3 dv/unit/gold/otp_image.py --seed "$seed" --out "$build/otp_$seed.hex"
     args+=(+image="$build/otp_$seed.hex")
+  fi
+  # source flops power up at random values, as they do in silicon with tck and clk_tst stopped
+  if [[ $unit == sync ]]; then
+    args+=(+verilator+rand+reset+2 +verilator+seed+"$seed")
   fi
   log="$build/${name}_$seed.log"
   timeout 600 "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1

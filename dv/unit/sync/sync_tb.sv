@@ -1,0 +1,492 @@
+`timescale 1ps / 1ps
+
+module sync_lane #(
+    parameter bit SRC_ASYNC_RESET = 1'b0,
+    parameter int unsigned LANE = 0
+) (
+    input logic dst_clk
+);
+
+  localparam int unsigned WIDTH = 32;
+  localparam int unsigned DST_PERIOD = 15625;
+  localparam int unsigned TCK_PERIOD = 62500;
+  localparam int unsigned TST_PERIOD = 31250;
+  localparam int unsigned READY_TIMEOUT = 400;
+  localparam int unsigned TRAFFIC_WORDS = 3000;
+  localparam int unsigned DST_RESET_WORDS = 2000;
+  localparam int unsigned SWEEP_OFFSETS = 9;
+  localparam int unsigned SWEEP_REPEATS = 60;
+
+  typedef logic [WIDTH-1:0] word_t;
+
+  typedef struct {
+    word_t data;
+    bit droppable;
+    bit in_window;
+    longint unsigned accepted_at;
+  } entry_t;
+
+  logic  src_clk = 1'b0;
+  logic  src_rst = 1'b0;
+  logic  src_valid = 1'b0;
+  word_t src_data = '0;
+  logic  src_ready;
+  logic  dst_rst = 1'b1;
+  logic  src_in_reset_dst;
+  logic  dst_valid;
+  word_t dst_data;
+
+  wtn_sync_handshake #(
+      .WIDTH(WIDTH),
+      .SRC_ASYNC_RESET(SRC_ASYNC_RESET)
+  ) u_dut (
+      .src_clk(src_clk),
+      .src_rst(src_rst),
+      .src_valid(src_valid),
+      .src_data(src_data),
+      .src_ready(src_ready),
+      .dst_clk(dst_clk),
+      .dst_rst(dst_rst),
+      .src_in_reset_dst(src_in_reset_dst),
+      .dst_valid(dst_valid),
+      .dst_data(dst_data)
+  );
+
+  string name;
+  string test_name;
+  bit done = 1'b0;
+  bit stuck = 1'b0;
+  int unsigned errors = 0;
+  int unsigned src_period = TCK_PERIOD;
+  longint unsigned src_cycle = 0;
+  longint unsigned dst_cycle = 0;
+
+  // source reset seen by the destination
+  // both edges go through two plain flops, so the request can reach the destination before
+  // src_in_reset_dst rises, which is the late case the handshake has to tolerate
+  logic [1:0] reset_sync = 2'b11;
+  bit reset_dst_direct = 1'b0;
+  logic reset_dst_value = 1'b1;
+
+  always_ff @(posedge dst_clk) reset_sync <= {reset_sync[0], src_rst};
+  assign src_in_reset_dst = reset_dst_direct ? reset_dst_value : reset_sync[1];
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40)
+      $display("[%s] dst cycle %0d src cycle %0d error: %s", name, dst_cycle, src_cycle, text);
+  endtask
+
+  // scoreboard
+  entry_t pending[$];
+  bit offered[word_t];
+  bit delivered_words[word_t];
+  bit dropped_words[word_t];
+  int unsigned accepted_count = 0;
+  int unsigned delivered_count = 0;
+  int unsigned dropped_count = 0;
+
+  // from a destination reset to the next delivery, words the source accepts may be lost
+  bit dst_reset_window = 1'b0;
+  bit tolerate_window = 1'b0;
+  int unsigned window_accepts = 0;
+  int unsigned window_losses = 0;
+
+  function automatic word_t fresh_word();
+    word_t word;
+    do word = $urandom(); while (offered.exists(word));
+    offered[word] = 1'b1;
+    return word;
+  endfunction
+
+  function automatic void mark_droppable();
+    foreach (pending[i]) pending[i].droppable = 1'b1;
+  endfunction
+
+  always @(posedge src_clk) begin
+    src_cycle++;
+    if (src_valid && src_ready) begin
+      pending.push_back('{data: src_data,
+                        droppable: src_rst || (tolerate_window && dst_reset_window),
+                        in_window: dst_reset_window, accepted_at: src_cycle});
+      accepted_count++;
+      if (dst_reset_window) window_accepts++;
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    int index;
+    dst_cycle++;
+    if (dst_valid && !dst_rst) begin
+      index = -1;
+      foreach (pending[i]) begin
+        if (pending[i].data == dst_data) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
+        if (delivered_words.exists(dst_data)) error($sformatf("word %h delivered twice", dst_data));
+        else if (dropped_words.exists(dst_data))
+          error($sformatf("word %h delivered after a later word", dst_data));
+        else if (offered.exists(dst_data))
+          error($sformatf("word %h was on src_data but never accepted", dst_data));
+        else if (pending.size() > 0)
+          error($sformatf(
+                "torn word, expected %h, seen %h (differs in %h)",
+                pending[0].data,
+                dst_data,
+                pending[0].data ^ dst_data
+                ));
+        else error($sformatf("word %h delivered with none pending", dst_data));
+      end else begin
+        repeat (index) begin
+          dropped_words[pending[0].data] = 1'b1;
+          if (pending[0].in_window) window_losses++;
+          if (pending[0].droppable) dropped_count++;
+          else
+            error($sformatf(
+                  "word %h accepted at src cycle %0d skipped, seen %h next",
+                  pending[0].data,
+                  pending[0].accepted_at,
+                  dst_data
+                  ));
+          void'(pending.pop_front());
+        end
+        void'(pending.pop_front());
+        delivered_words[dst_data] = 1'b1;
+        delivered_count++;
+        dst_reset_window = 1'b0;
+      end
+    end
+  end
+
+  // source side
+  // inputs change 1 ps after a source edge through blocking writes, because the simulator
+  // does not keep the order of two nonblocking writes to one variable from a suspended task
+  task automatic src_step();
+    @(posedge src_clk);
+    #1;
+  endtask
+
+  task automatic src_idle(input int unsigned cycles);
+    repeat (cycles) begin
+      src_step();
+      src_data = fresh_word();
+    end
+  endtask
+
+  // offer a word until it is accepted; the data may change while src_ready is low
+  task automatic send_word(input int unsigned change_odds, output word_t accepted);
+    int unsigned waited;
+    bit taken;
+    accepted = 'x;
+    if (stuck) return;
+    waited = 0;
+    src_valid = 1'b1;
+    src_data = fresh_word();
+    forever begin
+      @(posedge src_clk);
+      taken = src_valid && src_ready;
+      #1;
+      if (taken) begin
+        accepted = src_data;
+        break;
+      end
+      waited++;
+      if (waited > READY_TIMEOUT) begin
+        error($sformatf("src_ready low for %0d source cycles", READY_TIMEOUT));
+        stuck = 1'b1;
+        break;
+      end
+      if (change_odds > 0 && $urandom_range(change_odds - 1) == 0) src_data = fresh_word();
+    end
+    src_valid = 1'b0;
+    src_data  = fresh_word();
+  endtask
+
+  task automatic wait_ready();
+    int unsigned waited;
+    waited = 0;
+    while (!stuck && !src_ready) begin
+      src_step();
+      waited++;
+      if (waited > READY_TIMEOUT) begin
+        error($sformatf("src_ready low for %0d source cycles while idle", READY_TIMEOUT));
+        stuck = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic random_gap();
+    int unsigned draw;
+    draw = $urandom_range(9);
+    if (draw >= 8) src_idle($urandom_range(4, 40));
+    else if (draw >= 5) src_idle($urandom_range(1, 3));
+  endtask
+
+  // asserted anywhere in the source cycle, released just after a source edge
+  task automatic pulse_src_reset(input int unsigned hold);
+    #($urandom_range(1, src_period - 3));
+    src_rst = 1'b1;
+    mark_droppable();
+    repeat (hold) src_step();
+    src_rst = 1'b0;
+  endtask
+
+  task automatic dst_step();
+    @(posedge dst_clk);
+    #1;
+  endtask
+
+  task automatic drain();
+    src_valid = 1'b0;
+    wait_ready();
+    repeat (16) dst_step();
+    foreach (pending[i]) begin
+      if (pending[i].in_window) window_losses++;
+      if (pending[i].droppable) dropped_count++;
+      else
+        error($sformatf(
+              "word %h accepted at src cycle %0d never delivered",
+              pending[i].data,
+              pending[i].accepted_at
+              ));
+    end
+    pending.delete();
+  endtask
+
+  task automatic start_up();
+    src_rst = 1'b1;
+    dst_rst = 1'b1;
+    repeat (4) src_step();
+    repeat (2) dst_step();
+    dst_rst = 1'b0;
+    src_step();
+    src_rst = 1'b0;
+    wait (!src_in_reset_dst);
+    wait_ready();
+  endtask
+
+  // tests
+  task automatic test_traffic();
+    word_t word;
+    start_up();
+    repeat (TRAFFIC_WORDS) begin
+      random_gap();
+      send_word(4, word);
+    end
+    drain();
+    if (delivered_count < TRAFFIC_WORDS)
+      error($sformatf("only %0d words delivered", delivered_count));
+  endtask
+
+  int unsigned sweep_in_flight[SWEEP_OFFSETS];
+  int unsigned sweep_delivered[SWEEP_OFFSETS];
+  int unsigned sweep_dropped  [SWEEP_OFFSETS];
+
+  task automatic test_src_reset_sweep();
+    int unsigned order[SWEEP_OFFSETS];
+    word_t word;
+    start_up();
+    for (int i = 0; i < SWEEP_OFFSETS; i++) begin
+      sweep_in_flight[i] = 0;
+      sweep_delivered[i] = 0;
+      sweep_dropped[i]   = 0;
+    end
+    repeat (SWEEP_REPEATS) begin
+      for (int i = 0; i < SWEEP_OFFSETS; i++) order[i] = i;
+      order.shuffle();
+      foreach (order[k]) begin
+        src_idle($urandom_range(2));
+        send_word(0, word);
+        if (stuck) return;
+        repeat (order[k]) @(posedge src_clk);
+        fork
+          pulse_src_reset($urandom_range(2, 5));
+        join_none
+        wait (src_rst);
+        if (!delivered_words.exists(word)) sweep_in_flight[order[k]]++;
+        wait (!src_rst);
+        wait (!src_in_reset_dst);
+        wait_ready();
+        repeat (8) dst_step();
+        if (delivered_words.exists(word)) sweep_delivered[order[k]]++;
+        else sweep_dropped[order[k]]++;
+
+        // a clean word now and then shows the source is usable again
+        if ($urandom_range(3) == 0) begin
+          send_word(0, word);
+          wait_ready();
+        end
+      end
+    end
+    drain();
+    for (int i = 0; i < SWEEP_OFFSETS; i++)
+      $display(
+          "[%s] offset %0d: reset in flight %0d, delivered %0d, dropped %0d",
+          name,
+          i,
+          sweep_in_flight[i],
+          sweep_delivered[i],
+          sweep_dropped[i]
+      );
+    if (sweep_in_flight[0] == 0) error("no reset hit a word in flight at offset 0");
+  endtask
+
+  task automatic test_dst_reset(input bit tolerate);
+    bit traffic_done;
+    int unsigned resets;
+    word_t word;
+    start_up();
+    tolerate_window = tolerate;
+    traffic_done = 1'b0;
+    resets = 0;
+    fork
+      begin
+        repeat (DST_RESET_WORDS) begin
+          random_gap();
+          send_word(4, word);
+          if (stuck) break;
+        end
+        traffic_done = 1'b1;
+      end
+      while (!traffic_done && !stuck) begin
+        // random or just after a delivery, while the acknowledge is on its way back
+        if ($urandom_range(1)) repeat ($urandom_range(10, 150)) dst_step();
+        else begin
+          do dst_step(); while (!dst_valid && !traffic_done);
+          repeat ($urandom_range(10)) dst_step();
+        end
+        dst_rst = 1'b1;
+        dst_reset_window = 1'b1;
+        mark_droppable();
+        repeat ($urandom_range(1, 6)) dst_step();
+        dst_rst = 1'b0;
+        mark_droppable();
+        resets++;
+      end
+    join
+    drain();
+    $display("[%s] %0d destination resets, %0d words accepted before the next delivery", name,
+             resets, window_accepts);
+    $display("[%s] %0d of those words lost", name, window_losses);
+    if (resets < 10) error($sformatf("only %0d destination resets", resets));
+  endtask
+
+  task automatic test_async_reset_no_clock();
+    int unsigned settle;
+    // src_clk stays low from time 0
+    reset_dst_direct = 1'b1;
+    reset_dst_value = 1'b1;
+    dst_rst = 1'b1;
+    $display("[%s] request flop at power-up: %b", name, u_dut.request);
+    // set the request flop as well, so every seed starts from the hazardous power-up value
+    u_dut.request = 1'b1;
+    #($urandom_range(1, 2 * DST_PERIOD));
+    src_rst = 1'b1;
+    repeat (4) dst_step();
+    dst_rst = 1'b0;
+    settle  = $urandom_range(50, 200);
+    repeat (settle) dst_step();
+    reset_dst_value = 1'b0;
+    repeat (500) dst_step();
+    if (src_cycle != 0) error($sformatf("src_clk toggled %0d times", src_cycle));
+    if (delivered_count != 0 || accepted_count != 0)
+      error($sformatf("%0d words delivered with src_rst high and src_clk stopped", delivered_count
+            ));
+    $display("[%s] %0d destination cycles with src_in_reset_dst high, 500 after it fell", name,
+             settle + 4);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned phase;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed * 2 + LANE));
+
+    // tck or clk_tst with a small frequency offset, so the phase to clk_sys drifts
+    src_period = ((seed + LANE) % 2) ? TST_PERIOD : TCK_PERIOD;
+    src_period += $urandom_range(src_period / 200) - src_period / 400;
+    phase = $urandom_range(1, src_period - 1);
+    name = $sformatf("%s reset, %s", SRC_ASYNC_RESET ? "async" : "sync",
+                     src_period > 45000 ? "tck" : "clk_tst");
+    $display("[%s] source period %0d ps, first edge at %0d ps", name, src_period, phase);
+
+    if (test_name == "async_reset_no_clock") begin
+      if (SRC_ASYNC_RESET) test_async_reset_no_clock();
+      else $display("[%s] takes no part in this test", name);
+    end else begin
+      fork
+        begin
+          #phase;
+          forever begin
+            src_clk = 1'b1;
+            #(src_period / 2) src_clk = 1'b0;
+            #(src_period - src_period / 2);
+          end
+        end
+      join_none
+      case (test_name)
+        "traffic": test_traffic();
+        "src_reset_sweep": test_src_reset_sweep();
+        "dst_reset": test_dst_reset(1'b1);
+        "dst_reset_no_loss": test_dst_reset(1'b0);
+        default: error($sformatf("unknown test %s", test_name));
+      endcase
+    end
+    $display("[%s] accepted %0d, delivered %0d, dropped %0d", name, accepted_count,
+             delivered_count, dropped_count);
+    done = 1'b1;
+  end
+
+endmodule
+
+module sync_tb;
+
+  localparam int unsigned DST_HIGH = 7812;
+  localparam int unsigned DST_LOW = 7813;
+
+  logic dst_clk = 1'b0;
+
+  always begin
+    #DST_LOW dst_clk = 1'b1;
+    #DST_HIGH dst_clk = 1'b0;
+  end
+
+  sync_lane #(
+      .SRC_ASYNC_RESET(1'b0),
+      .LANE(0)
+  ) u_sync_reset (
+      .dst_clk(dst_clk)
+  );
+
+  sync_lane #(
+      .SRC_ASYNC_RESET(1'b1),
+      .LANE(1)
+  ) u_async_reset (
+      .dst_clk(dst_clk)
+  );
+
+  initial begin
+    string test_name;
+    int unsigned seed;
+    int unsigned errors;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    wait (u_sync_reset.done && u_async_reset.done);
+    errors = u_sync_reset.errors + u_async_reset.errors;
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #(64'd15625 * 2000000);
+    $display("error: cycle watchdog");
+    $display("FAIL (cycle watchdog)");
+    $finish;
+  end
+
+endmodule

@@ -127,6 +127,7 @@ that fail on purpose and do not fail CI.
 - The session watchdog cannot be triggered by a correct design, so no test has made it fire.
 - In ATE mode, not built yet, a system reset while the tester clock owns the domain with clk_tst parked brings the group clocks back only about 21 cycles after the reset ends, and a stop takes two to three tester pulses. The ATE abort time has not been measured.
 - After routing, the fast corner misses hold by 0.03 ns from u_occ.group_on to u_occ.group_enable, where clk_sys meets the later clock-mux tree. The flow repairs hold before routing only. Best figure: -0.03 ns, make pnr.
+- wtn_sync_handshake, which the TAP and the ATE framer will use, loses a word that its source accepts in the first cycles after a reset of the destination alone, and the source is not told. The test dst_reset_no_loss of its bench fails for that reason.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
 - The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON test takes about 90 seconds.
