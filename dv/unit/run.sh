@@ -11,7 +11,7 @@ build="${BUILD:-build}/unit/$unit"
 mkdir -p "$build"
 
 # bench sources and the checkers bound into it
-sources=("$rtl/wtn_pkg.sv" "$rtl/wtn_tables_pkg.sv" "$rtl"/wtn_*_if.sv)
+sources=("$rtl/wtn_pkg.sv" "$rtl/wtn_tables_pkg.sv" "$rtl"/wtn_*_if.sv dv/unit/wtn_unit_pkg.sv)
 cflags=()
 case $unit in
   occ)

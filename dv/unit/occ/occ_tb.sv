@@ -2,6 +2,7 @@
 
 module occ_tb;
   import wtn_pkg::*;
+  import wtn_unit_pkg::train_pulse;
 
   localparam int unsigned SYS_PERIOD = 15625;
   localparam int unsigned SYS_HIGH = 7812;
@@ -96,18 +97,6 @@ module occ_tb;
   bit train_busy_seen;
   int unsigned trains;
   int unsigned trains_busy_seen;
-
-  function automatic bit train_pulse(input cfg_capture_t capture, input int unsigned g,
-                                     input int unsigned t);
-    int unsigned length;
-    int unsigned start;
-    length = train_length(capture);
-    if (capture.group_mask[g] || t >= length) return 0;
-    if (!capture.stagger) return t >= length - capture.pulses[g];
-    start = 0;
-    for (int h = 0; h < g; h++) if (!capture.group_mask[h]) start += capture.pulses[h];
-    return t >= start && t < start + capture.pulses[g];
-  endfunction
 
   always @(posedge clk_sys) begin
     int n;

@@ -2,6 +2,7 @@
 
 module seq_tb;
   import wtn_pkg::*;
+  import wtn_unit_pkg::train_pulse;
 
   localparam int unsigned HIGH_TIME = 7812;
   localparam int unsigned LOW_TIME = 7813;
@@ -202,18 +203,6 @@ module seq_tb;
   // occ reference: pulses at future edges from the strobes
   bit future_pulse[NUM_GROUPS][RING];
   logic [NUM_CHAINS-1:0] expected_mask;
-
-  function automatic bit train_pulse(input cfg_capture_t capture, input int unsigned g,
-                                     input int unsigned t);
-    int unsigned length;
-    int unsigned start;
-    length = train_length(capture);
-    if (capture.group_mask[g] || t >= length) return 0;
-    if (!capture.stagger) return t >= length - capture.pulses[g];
-    start = 0;
-    for (int h = 0; h < g; h++) if (!capture.group_mask[h]) start += capture.pulses[h];
-    return t >= start && t < start + capture.pulses[g];
-  endfunction
 
   always @(posedge clk) begin
     trace_t entry;
