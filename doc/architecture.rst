@@ -167,3 +167,10 @@ The design differs from the plan in these points. The reasons are the cases in
   domain are reset asynchronously, an exception to the synchronous-reset rule.
 * The capture buffer reads through a row register and five data registers,
   because 750 words do not fit the 12-bit APB window next to the registers.
+* A system reset takes effect on the outputs within three clk_sys edges, through
+  the reset synchronizer, except pready and the OTP master's select and enable,
+  which follow rst_sys_n at once. The plan gave no latency.
+* rst_tst_n must be asserted with rst_sys_n at power-up, so that a tester half
+  that powers up selected cannot hold the clock mux on a parked clk_tst.
+* CHAIN_LEN must cover the domain's longest chain for a slice's signature to be
+  independent of what ran before it. The plan assumed that without saying so.
