@@ -130,5 +130,5 @@ that fail on purpose and do not fail CI.
 - wtn_sync_handshake, which the TAP and the ATE framer will use, loses a word that its source accepts in the first cycles after a reset of the destination alone, and the source is not told. The test dst_reset_no_loss of its bench fails for that reason.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
-- CI (.ci/run) took 19 minutes on 8 cores, against an aim of ten. The reference model's checks, the fault simulation and the core under test's netlist check take about 8 of them.
+- CI (.ci/run) took 19 to 22 minutes on 8 cores, against an aim of ten. The reference model's checks, the fault simulation and the core under test's netlist check take about 8 of them.
 - The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON test takes about 90 seconds.
