@@ -25,4 +25,6 @@ export PLACE_DENSITY = 0.60
 
 # timing repair
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 0.2
+# routed wiring took 0.23 ns of hold slack off the clock-mux paths after
+# repair had met a 0.2 ns margin, and the flow repairs hold before routing only
+export HOLD_SLACK_MARGIN = 0.3

@@ -103,16 +103,19 @@ reset (17 checks). Neither target is part of CI.
 | Cells after synthesis | 18,419 | make synth |
 | Cell area after synthesis | 273,133 um2 | make synth |
 | Setup slack before placement (ideal clocks), slow / fast | 2.31 / 4.60 ns | make synth |
-| Unrouted nets, router DRC violations, antenna violations | 0, 0, 0 | make pnr |
-| Setup slack after routing, slow / fast | 2.23 / 4.56 ns | make pnr |
-| Hold slack after routing, slow / fast | 0.32 / -0.03 ns | make pnr |
+| Router DRC violations at the end of detailed routing | 0 | make pnr |
+| Antenna violations after detailed routing | 4 | make pnr |
+| Setup slack after routing, slow / fast | 1.99 / 4.46 ns | make pnr |
+| Hold slack after routing, slow / fast | 0.12 / 0.09 ns | make pnr |
 | Netlist from X: control outputs known after reset | 17 of 17 checks | make gl |
 
-The layout and the netlist check ran on the RTL before the last fixes of this
-release (OTP master idle in reset, OTP error reporting, DIAG_DATA wait state,
-capture schedule in reset), which synthesis grew from 18,040 to 18,419 cells.
-They have not been run again since. The finish stage, KLayout DRC and LVS and a
-top-level test on the routed netlist have not been run.
+The layout figures are from the current RTL with a hold margin of 0.3 ns. A
+first layout with a margin of 0.2 ns, on the RTL before the last fixes of this
+release, missed hold by 0.03 ns at the fast corner after routing, because the
+routed wiring took 0.23 ns off the clock-mux paths after repair. The netlist
+check ran on that earlier synthesized netlist and has not been run again. The
+finish stage, KLayout DRC and LVS and a top-level test on the routed netlist
+have not been run.
 
 ## Known issues
 
@@ -126,7 +129,7 @@ that fail on purpose and do not fail CI.
 - The coverage and formal targets of the requirements are not set up yet. They join CI once every unit runs at the top level.
 - The session watchdog cannot be triggered by a correct design, so no test has made it fire.
 - In ATE mode, not built yet, a system reset while the tester clock owns the domain with clk_tst parked brings the group clocks back only about 21 cycles after the reset ends, and a stop takes two to three tester pulses. The ATE abort time has not been measured.
-- After routing, the fast corner misses hold by 0.03 ns from u_occ.group_on to u_occ.group_enable, where clk_sys meets the later clock-mux tree. The flow repairs hold before routing only. Best figure: -0.03 ns, make pnr.
+- The routed layout has 4 antenna violations after detailed routing, which the flow's antenna repair before detailed routing did not foresee. make pnr does not repair them yet.
 - wtn_sync_handshake, which the TAP and the ATE framer will use, loses a word that its source accepts in the first cycles after a reset of the destination alone, and the source is not told. The test dst_reset_no_loss of its bench fails for that reason.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
