@@ -280,9 +280,9 @@ with pslverr low. A transfer completed with pslverr high changes no register.
 FAULT and IRQ_STATUS bits are set by hardware and cleared by writing 1. When a
 hardware set and a clearing write meet in one cycle, the bit stays set. irq is
 high while any bit of IRQ_STATUS AND IRQ_EN is set. IRQ_STATUS.DONE is set at
-the end of every session, IRQ_STATUS.ERR on every error, also one that ERR does not record because it
-holds an earlier one, and
-IRQ_STATUS.DIAG when a diagnostic session ends.
+the end of every session, IRQ_STATUS.ERR on every error, also one that ERR does
+not record because it holds an earlier one, and IRQ_STATUS.DIAG when a
+diagnostic session ends.
 
 Commands
 --------
