@@ -603,41 +603,103 @@ Bits     Field       COMP_CFG (36 bits, shifted in from bit 0)
 
 Capture-DR of COMP_CFG loads COMP_STATUS into bits [15:0] and zeros above.
 
+ATE session
+^^^^^^^^^^^
+
+Every Update-DR of COMP_CFG sends the register to the system domain. There an
+update with STOP set ends a running ATE session through the abort path and is
+otherwise ignored, START included. An update with START set and STOP clear is
+a start request. It is refused, with COMP_STATUS.REFUSED set, while STATUS.BUSY
+or STATUS.DIAG_PENDING is set, during the reset lockout, while an OTP transfer
+is open, when CHAIN_LEN is 0 or above 150 or PATTERNS is 0, and when K is below
+K_MIN, which also sets COMP_STATUS.K_SMALL. A refusal changes nothing else.
+
+An accepted request clears REFUSED, K_SMALL, OVERRUN, ENDED, ENTERED and
+RUNNING, sets REQUESTED, and clears the fields of STATUS and the registers that
+an accepted RUN clears. STATUS.BUSY and STATUS.ATE are set, PREDICT stays 0 and
+qreq_n falls at once, because an ATE session fetches nothing. The quiesce, its
+denial, retries and timeouts, and edges 0 to 3 of the enter are those of an
+LBIST session. After edge 3 the clock controller switches dom_clk to clk_tst.
+When the switch is complete, REQUESTED is cleared, COMP_STATUS.ENTERED is set
+and STATUS.PHASE reads ATE. dom_si then comes from the decompressor until the
+session ends, and dom_se stays high except in capture windows.
+
+The session ends normally after the final unload period. It ends through the
+abort path on ABORT, STOP, an overrun, QACTIVE with WAKE_ABORT set, the ATE
+watchdog, a reset of the tester domain and a reset of the JTAG domain. The ATE
+watchdog fires when a clock switch or a capture has not completed within 256
+clk_sys cycles, and sets ERR = WATCHDOG and FAULT.INF. Every end other than the
+normal one sets STATUS.ABORTED.
+
+At the end the clock controller first returns dom_clk to clk_sys. With clk_tst
+parked the stopped-clock detector forces the switch after 16 clk_sys cycles
+without a tester edge. Edge x0 of the exit is the first edge after the switch
+is complete, and from x0 on the exit timeline of an LBIST session applies, up
+to qreq_n rising at E = x0 + 10 + RESET_HOLD. CYCLES counts from edge 0 to E as
+in LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and
+the ended event is sent, which clears COMP_CFG.START in the JTAG domain and
+resets the framer. A refused request also clears START. STATUS.PASS is never
+set by an ATE session, because the tester judges the responses.
+
+
 Framing
 ^^^^^^^
 
-All ATE timing is in clk_tst cycles. After ENTERED the framer idles until the
-tester drives ate_si = 0xA5 for one cycle, so pattern 0 starts on a known
-tester cycle whatever the quiesce latency. Each pattern period then has four
-mask-load cycles, WARMUP warm-up cycles, C shift cycles and K capture cycles.
+All ATE timing is in clk_tst cycles, counted in rising edges of clk_tst. The
+framer is armed no later than four tester edges after COMP_STATUS.ENTERED is
+set. It then idles until it samples ate_si = 0xA5, so pattern 0 starts on a
+known tester edge whatever the quiesce latency. Let c be the edge that samples
+the start code, L = 4 + WARMUP + C + K the pattern period and c_p = c + 1 + pL
+the first edge of pattern period p. Periods 0 to PATTERNS-1 load patterns, and
+period PATTERNS is the final unload period.
 
-* Mask load. Cycle m carries bits [8m+7:8m] of the pattern's mask word: bits
-  [7:0], [15:8] and [23:16] are chain indices (255 = unused) and bits [25:24]
-  the mode (0 no mask, 1 mask the listed chains, 2 observe only the first
-  listed chain).
-* Warm-up and shift. The decompressor is a 64-bit LFSR with the PRPG's step
-  function, cleared at the first mask-load cycle of each pattern. In every
-  warm-up and shift cycle t it takes S(t+1) = step(S(t)) ^ inj(ate_si(t)),
-  where inj places ate_si[k] at stage 8k. At shift j the value that enters chain
-  i is DEC_i(S(WARMUP + j + 1)) with the three stages of the decompressor phase
-  shifter table. A pattern offers 8 x (WARMUP + C) free variables.
-* Unload. During the shift cycles of pattern p, the responses of pattern p-1
-  leave the chains. ate_so[k] is the XOR of the chains i with i mod 8 = k that
-  are neither in ATE_MASK nor masked by pattern p's mask word, registered once,
-  so the value of shift j appears at ate_so in cycle j+1.
-* Capture. The framer requests a capture from the system domain. The clock
-  controller switches dom_clk to clk_sys, issues the CFG_CAPTURE trains with the
-  same dom_se settling as in LBIST, switches back and acknowledges. K_MIN = 12 +
-  ceil((T + 4) / 2). If the acknowledgment has not come when the K cycles end,
-  the framer holds, COMP_STATUS.OVERRUN is set and the session ends through the
-  abort path.
+============================  ===========================================  =====================
+Cycle of period p             Edge that samples ate_si                     Count
+============================  ===========================================  =====================
+Mask load m                   c_p + m                                      4
+Warm-up t                     c_p + 4 + t                                  WARMUP
+Shift j                       c_p + 4 + WARMUP + j                         C
+Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, none in the final
+                              + C + K                                      period
+============================  ===========================================  =====================
 
-After PATTERNS patterns the last unload runs as a final pattern period with an
-all-zero mask-load and no capture, and the session ends through the exit
-sequence. Every end of an ATE session sends an 'ended' event from the system
-domain that clears START and resets the framer, so a request is never taken
-twice. If clk_tst stops, the tester-domain logic holds its state and resumes on
-the next edge. The tester must park clk_tst low when it stops it.
+* Mask load. Mask-load cycle m carries bits [8m+7:8m] of the pattern's mask
+  word. Bits [7:0], [15:8] and [23:16] are chain indices (255 = unused) and bits
+  [25:24] the mode: 0 no mask, 1 mask the listed chains, 2 observe only the
+  first listed chain and mask every other chain, 3 as 0. Bits [31:26] are
+  ignored. An index above 159 other than 255 selects no chain.
+* Decompressor. The decompressor is a 64-bit LFSR with the PRPG's step
+  function. It is cleared at the first mask-load edge c_p. Counting its warm-up
+  and shift cycles from t = 0, the edge of cycle t sets
+  S(t+1) = step(S(t)) ^ inj(ate_si), where inj places ate_si[k] at stage 8k and
+  S(0) = 0. A pattern offers 8 x (WARMUP + C) free variables.
+* Shift. Shift j puts DEC_i(S(WARMUP + j + 1)) into chain i, where DEC_i is
+  the XOR of the three stages of row i of the decompressor phase shifter table.
+  The shift pulse of shift j is a rising edge of every dom_clk at the tester
+  edge c_p + 5 + WARMUP + j, one edge after its ate_si sample. dom_se is high
+  and no dom_clk pulses in mask-load, warm-up and capture cycles other than
+  these.
+* Unload. The shift pulses of period p unload the responses of pattern p-1.
+  The value of dom_so just before the pulse of shift j is compacted and
+  registered at that edge. ate_so[k] is the XOR of the chains i with
+  i mod 8 = k that are neither excluded by ATE_MASK nor masked by period p's
+  mask word. It holds the value of shift j from edge c_p + 5 + WARMUP + j to the
+  next edge, so the tester samples it at c_p + 6 + WARMUP + j. ate_so is 0 in
+  every other cycle, and the unload of period 0 carries the domain's state from
+  before the session, which the tester ignores.
+* Capture. The framer requests a capture from the system domain after the last
+  shift pulse. The clock controller switches dom_clk to clk_sys, issues the
+  CFG_CAPTURE trains with the same dom_se settling as in LBIST, switches back
+  and acknowledges. K_MIN = 12 + ceil((T + 4) / 2). If the acknowledgment has
+  not reached the framer by the last capture edge of the period, the framer
+  holds, COMP_STATUS.OVERRUN is set and the session ends through the abort path.
+
+After period PATTERNS, which has the final unload and no capture, the session
+ends through the exit sequence. Every end of an ATE session sends an 'ended'
+event from the system domain that clears START and resets the framer, so a
+request is never taken twice. If clk_tst stops, the tester-domain logic holds
+its state and resumes on the next edge. The tester must park clk_tst low when it
+stops it.
 
 TAP and register network
 ------------------------

@@ -8,6 +8,8 @@ wtn_mask_if.sv
 wtn_occ_if.sv
 wtn_qch_if.sv
 wtn_xctl_if.sv
+wtn_ate_if.sv
+wtn_diag_if.sv
 wtn_sync.sv
 wtn_sync_pulse.sv
 wtn_sync_handshake.sv
@@ -26,4 +28,6 @@ wtn_gold.sv
 wtn_prpg.sv
 wtn_misr.sv
 wtn_occ.sv
+wtn_ate.sv
+wtn_diag.sv
 wtn_top.sv

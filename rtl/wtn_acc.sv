@@ -22,7 +22,16 @@ module wtn_acc
     output logic                   pready,
     output logic                   pslverr,
 
+    // jtag
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+
     wtn_ctrl_if.acc ctrl,
+    wtn_diag_if.acc diag,
 
     output logic fault_det,
     output logic fault_inf,
@@ -50,6 +59,7 @@ module wtn_acc
       .access_rdata(access_rdata),
       .access_error(access_error),
       .ctrl        (ctrl),
+      .diag        (diag),
       .fault_det   (fault_det),
       .fault_inf   (fault_inf),
       .irq         (irq)
@@ -62,5 +72,16 @@ module wtn_acc
   assign pready = access_ready && !bus_in_reset;
   assign pslverr = access_valid && pready && access_error;
   assign prdata = access_rdata;
+
+  // tap: placeholder until the tap is built
+  assign tdo = 1'b0;
+  assign tdo_en = 1'b0;
+  assign ctrl.ate_request = 1'b0;
+  assign ctrl.ate_cfg = '0;
+  assign ctrl.jtag_reset = 1'b0;
+  // verilator lint_off UNUSEDSIGNAL
+  logic tap_unused;
+  assign tap_unused = ^{tck, trst_n, tms, tdi, ctrl.comp_status, ctrl.ate_ended};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -17,6 +17,7 @@ module wtn_acc_regs
     output logic                   access_error,
 
     wtn_ctrl_if.acc ctrl,
+    wtn_diag_if.acc diag,
 
     output logic fault_det,
     output logic fault_inf,
@@ -35,8 +36,6 @@ module wtn_acc_regs
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned QTIMEOUT_W = 24;
   localparam int unsigned OTP_BASE_W = 30;
-  localparam int unsigned K_MIN_BASE = 12;
-  localparam int unsigned DIAG_DATA_WORDS = NUM_CHAINS / DATA_W;
   localparam int unsigned WORD_SEL_W = $clog2(MASK_WORDS);
   localparam int unsigned WORD_BYTES = DATA_W / 8;
 
@@ -91,8 +90,6 @@ module wtn_acc_regs
   logic config_locked;
   logic diag_read;
   logic diag_waited;
-  logic [7:0] k_min;
-  logic [6:0] capture_cycles;
   logic refused;
   logic cmd_request;
   logic write_commit;
@@ -182,9 +179,10 @@ module wtn_acc_regs
 
   assign access_ready = (!cmd_request || ctrl.cmd_done) && (!diag_read || diag_waited);
 
-  // smallest ate capture window, in tester cycles
-  assign capture_cycles = 7'(capture_window(cfg_capture)) + 7'd1;
-  assign k_min = 8'(K_MIN_BASE) + 8'(capture_cycles >> 1);
+  assign diag.read = diag_read && !diag_waited;
+  assign diag.read_row = diag_row;
+  assign diag.read_word = DIAG_WORD_W'(word_sel);
+
   assign access_error = refused || (cmd_request && ctrl.cmd_refused);
   assign write_commit = access_valid && access_write && !refused && reg_sel != REG_CMD;
 
@@ -208,12 +206,13 @@ module wtn_acc_regs
       REG_FAULT: read_value = DATA_W'(fault);
       REG_IRQ_EN: read_value = DATA_W'(irq_enable);
       REG_IRQ_STATUS: read_value = DATA_W'(irq_status);
-      REG_DIAG: read_value = DATA_W'(ctrl.diag);
+      REG_DIAG: read_value = DATA_W'(diag.result);
       REG_DIAG_ROW: read_value = DATA_W'(diag_row);
       REG_MISR_LO: read_value = ctrl.misr_value[0+:DATA_W];
       REG_MISR_HI: read_value = ctrl.misr_value[DATA_W+:DATA_W];
-      REG_COMP_STATUS: read_value = DATA_W'({k_min, 8'h00});
+      REG_COMP_STATUS: read_value = DATA_W'(ctrl.comp_status);
       REG_ATE_MASK: read_value = ate_mask[DATA_W*word_sel+:DATA_W];
+      REG_DIAG_DATA: read_value = diag.read_data;
       default: read_value = '0;
     endcase
   end
@@ -243,7 +242,7 @@ module wtn_acc_regs
     irq_set = '0;
     irq_set[IRQ_DONE_BIT] = ctrl.ev_done;
     irq_set[IRQ_ERR_BIT] = ctrl.ev_err;
-    irq_set[IRQ_DIAG_BIT] = ctrl.ev_diag;
+    irq_set[IRQ_DIAG_BIT] = diag.ev_diag;
   end
 
   always_ff @(posedge clk) begin

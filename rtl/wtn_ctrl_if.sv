@@ -16,17 +16,25 @@ interface wtn_ctrl_if;
   logic [COUNT_W-1:0] predict;
   logic [COUNT_W-1:0] cycles;
   logic [MAX_SLICES-1:0] fail_map;
-  diag_t diag;
 
   // one-cycle events into FAULT and IRQ_STATUS
   logic ev_done;
   logic ev_err;
-  logic ev_diag;
   logic ev_fault_det;
   logic ev_fault_inf;
 
   // misr read-back
   logic [LFSR_WIDTH-1:0] misr_value;
+
+  // ate requests from the tap: a COMP_CFG update as a one-cycle strobe, and
+  // the synchronized jtag reset as a level
+  logic ate_request;
+  comp_cfg_t ate_cfg;
+  logic jtag_reset;
+
+  // ate session state, and the strobe that clears COMP_CFG.START
+  comp_status_t comp_status;
+  logic ate_ended;
 
   modport acc(
       output cfg,
@@ -39,13 +47,16 @@ interface wtn_ctrl_if;
       input predict,
       input cycles,
       input fail_map,
-      input diag,
       input ev_done,
       input ev_err,
-      input ev_diag,
       input ev_fault_det,
       input ev_fault_inf,
-      input misr_value
+      input misr_value,
+      output ate_request,
+      output ate_cfg,
+      output jtag_reset,
+      input comp_status,
+      input ate_ended
   );
 
   modport seq(
@@ -59,12 +70,15 @@ interface wtn_ctrl_if;
       output predict,
       output cycles,
       output fail_map,
-      output diag,
       output ev_done,
       output ev_err,
-      output ev_diag,
       output ev_fault_det,
-      output ev_fault_inf
+      output ev_fault_inf,
+      input ate_request,
+      input ate_cfg,
+      input jtag_reset,
+      output comp_status,
+      output ate_ended
   );
 
   modport cfg_rd(input cfg);

@@ -406,6 +406,8 @@ module wtn_gold
 
   assign gold.int_ready = int_valid[int_head];
   assign gold.int_error = int_failed[int_head];
+  // placeholder until the diagnostic session is built
+  assign gold.int_primed = 1'b0;
   assign gold.int_sig = int_buffer[int_head];
 
   assign gold.busy = (engine_state != ENGINE_IDLE) | set_pending | stream_pending;

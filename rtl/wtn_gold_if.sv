@@ -21,6 +21,7 @@ interface wtn_gold_if;
   logic [INTERVAL_W:0] int_count;
   logic int_consume;
   logic int_ready;
+  logic int_primed;
   logic int_error;
   logic [LFSR_WIDTH-1:0] int_sig;
 
@@ -46,6 +47,7 @@ interface wtn_gold_if;
       output int_count,
       output int_consume,
       input int_ready,
+      input int_primed,
       input int_error,
       input int_sig,
       input busy,
@@ -70,6 +72,7 @@ interface wtn_gold_if;
       input int_count,
       input int_consume,
       output int_ready,
+      output int_primed,
       output int_error,
       output int_sig,
       output busy,

@@ -118,4 +118,12 @@ module wtn_misr
   assign misr_if.signature     = misr;
   assign ctrl_if.misr_value    = misr;
 
+  // placeholder until the capture buffer is built
+  assign misr_if.capture_valid = 1'b0;
+  assign misr_if.capture_data  = '0;
+  // verilator lint_off UNUSEDSIGNAL
+  logic capture_unused;
+  assign capture_unused = misr_if.interval_unload;
+  // verilator lint_on UNUSEDSIGNAL
+
 endmodule

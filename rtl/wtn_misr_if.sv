@@ -12,6 +12,11 @@ interface wtn_misr_if;
   // diagnostic compare of every interval snapshot
   logic interval_compare;
   logic [LFSR_WIDTH-1:0] interval_sig;
+  // with each unload strobe: the unload belongs to the last pattern of an interval
+  logic interval_unload;
+  // masked unload of every step, for the capture buffer
+  logic capture_valid;
+  logic [NUM_CHAINS-1:0] capture_data;
 
   // results, one-cycle strobes
   logic final_done;
@@ -29,6 +34,7 @@ interface wtn_misr_if;
       output slice_last,
       output interval_compare,
       output interval_sig,
+      output interval_unload,
       input final_done,
       input final_fail,
       input interval_done,
@@ -44,11 +50,26 @@ interface wtn_misr_if;
       input slice_last,
       input interval_compare,
       input interval_sig,
+      input interval_unload,
+      output capture_valid,
+      output capture_data,
       output final_done,
       output final_fail,
       output interval_done,
       output interval_fail,
       output signature
+  );
+
+  modport diag(
+      input unload,
+      input pattern_last,
+      input interval_last,
+      input slice_last,
+      input interval_unload,
+      input capture_valid,
+      input capture_data,
+      input interval_done,
+      input interval_fail
   );
 
 endinterface

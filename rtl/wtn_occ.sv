@@ -308,5 +308,11 @@ module wtn_occ
 
   assign occ_if.train_busy = train_busy;
   assign occ_if.ate_on_tst = on_tst;
+  // placeholder until the ate capture switch is built
+  assign occ_if.on_sys = sys_owned && !on_tst;
+  // verilator lint_off UNUSEDSIGNAL
+  logic tst_shift_unused;
+  assign tst_shift_unused = occ_if.tst_shift;
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -13,6 +13,10 @@ interface wtn_occ_if;
   logic ate_sel_tst;
   logic ate_on_tst;
   logic train_busy;
+  // clock on clk_sys and no tester pulse can follow
+  logic on_sys;
+  // clk_tst domain, from the framer: every group pulses at the next tester edge
+  logic tst_shift;
 
   modport seq(
       output func,
@@ -21,7 +25,8 @@ interface wtn_occ_if;
       output stop,
       output ate_sel_tst,
       input ate_on_tst,
-      input train_busy
+      input train_busy,
+      input on_sys
   );
 
   modport occ(
@@ -31,7 +36,11 @@ interface wtn_occ_if;
       input stop,
       input ate_sel_tst,
       output ate_on_tst,
-      output train_busy
+      output train_busy,
+      output on_sys,
+      input tst_shift
   );
+
+  modport ate(output tst_shift);
 
 endinterface

@@ -78,10 +78,75 @@ package wtn_pkg;
   localparam int unsigned MASK_WORDS = NUM_CHAINS / 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5754_4E01;
-  // read by the tap, which is not built yet
-  // verilator lint_off UNUSEDPARAM
   localparam logic [31:0] IDCODE_VALUE = 32'h1574_E0A3;
-  // verilator lint_on UNUSEDPARAM
+
+  // tap instructions
+  localparam int unsigned IR_W = 4;
+  typedef enum logic [IR_W-1:0] {
+    IR_IDCODE = 4'h1,
+    IR_COMP_MODE = 4'h8,
+    IR_IJTAG_ACCESS = 4'h9,
+    IR_BYPASS = 4'hF
+  } ir_e;
+  localparam logic [IR_W-1:0] IR_CAPTURE = 4'b0001;
+
+  // register network
+  localparam int unsigned SEGMENTS = 4;
+  localparam int unsigned SEGMENT_W = 46;
+
+  typedef struct packed {
+    logic err;
+    logic [31:0] data;
+    apb_addr_t addr;
+    logic write;
+  } segment_t;
+
+  // ate compression
+  localparam logic [ATE_CHANNELS-1:0] ATE_START_CODE = 8'hA5;
+  localparam int unsigned MASK_LOAD_CYCLES = 4;
+  localparam int unsigned MASK_LIST_LEN = 3;
+  localparam logic [7:0] ATE_CHAIN_NONE = 8'd255;
+  localparam int unsigned K_MIN_BASE = 12;
+
+  typedef enum logic [1:0] {
+    ATE_MASK_NONE = 2'd0,
+    ATE_MASK_LISTED = 2'd1,
+    ATE_MASK_OBSERVE_FIRST = 2'd2
+  } ate_mask_mode_e;
+
+  typedef struct packed {
+    logic [5:0] reserved_31_26;
+    logic [1:0] mode;
+    logic [MASK_LIST_LEN-1:0][7:0] chain;
+  } ate_mask_word_t;
+
+  localparam int unsigned COMP_CFG_W = 36;
+
+  typedef struct packed {
+    logic stop;
+    logic [15:0] patterns;
+    logic [5:0] k;
+    logic [3:0] warmup;
+    logic [LEN_W-1:0] chain_len;
+    logic start;
+  } comp_cfg_t;
+
+  typedef struct packed {
+    logic [7:0] k_min;
+    logic reserved_7;
+    logic k_small;
+    logic ended;
+    logic overrun;
+    logic refused;
+    logic running;
+    logic entered;
+    logic requested;
+  } comp_status_t;
+
+  // diagnosis capture buffer: one row of 160 bits per unloading shift
+  localparam int unsigned DIAG_ROWS = MAX_CHAIN_LEN;
+  localparam int unsigned DIAG_DATA_WORDS = NUM_CHAINS / 32;
+  localparam int unsigned DIAG_WORD_W = $clog2(DIAG_DATA_WORDS);
 
   // register fields
   typedef enum logic [1:0] {
@@ -243,6 +308,11 @@ package wtn_pkg;
 
   function automatic logic [5:0] capture_window(cfg_capture_t capture);
     return 6'(train_length(capture)) + 6'(2 * SE_SETTLE);
+  endfunction
+
+  // smallest ate capture window K_MIN = 12 + ceil(W / 2), in tester cycles
+  function automatic logic [7:0] ate_k_min(cfg_capture_t capture);
+    return 8'(K_MIN_BASE) + 8'((7'(capture_window(capture)) + 7'd1) >> 1);
   endfunction
 
 endpackage

@@ -11,6 +11,8 @@ module wtn_seq
     wtn_occ_if.seq  occ,
     wtn_qch_if.seq  qch,
     wtn_xctl_if.seq xctl,
+    wtn_ate_if.seq  ate,
+    wtn_diag_if.seq diag,
 
     output logic dom_se
 );
@@ -510,7 +512,6 @@ module wtn_seq
         || (keyon_session && (((state == SEQ_QUIESCE) && qch.denied)
         || (fetch_failed && !abort_now) || otp_stop));
     ctrl.ev_fault_det = fail_now;
-    ctrl.ev_diag = 1'b0;
   end
 
   always_comb begin
@@ -545,7 +546,6 @@ module wtn_seq
   assign ctrl.predict = predict;
   assign ctrl.cycles = cycles;
   assign ctrl.fail_map = fail_map;
-  assign ctrl.diag = '0;
 
   // record sets
   assign gold.fetch = ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_RUN))
@@ -589,11 +589,34 @@ module wtn_seq
 
   assign dom_se = scan_enable;
 
+  // ate and diagnostic sessions: placeholders until they are built
+  always_comb begin
+    ctrl.comp_status = '0;
+    ctrl.comp_status.k_min = ate_k_min(ctrl.cfg.capture);
+  end
+  assign ctrl.ate_ended = 1'b0;
+  assign ate.cfg = '0;
+  assign ate.entered = 1'b0;
+  assign ate.ended = 1'b0;
+  assign ate.capture_ack = 1'b0;
+  assign ate.scan_select = 1'b0;
+  assign diag.slice_fail = 1'b0;
+  assign diag.fail_slice = '0;
+  assign diag.released = 1'b0;
+  assign diag.clear = 1'b0;
+  assign diag.session_start = 1'b0;
+  assign diag.session_end = 1'b0;
+  assign diag.session_complete = 1'b0;
+  assign diag.session_invalid = 1'b0;
+  assign misr.interval_unload = 1'b0;
+
   // inputs read only by the diagnostic and ate sessions, which are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic hooks_unused;
   assign hooks_unused = ^{gold.rec_slice, gold.busy, gold.int_ready,
-      gold.int_error, gold.int_sig, misr.interval_done, misr.interval_fail, occ.ate_on_tst,
+      gold.int_error, gold.int_sig, gold.int_primed, ctrl.ate_request, ctrl.ate_cfg, ctrl.jtag_reset,
+      ate.running, ate.capture_req, ate.done, ate.overrun, ate.tst_reset, diag.request, diag.slice,
+      diag.pending, occ.on_sys, misr.interval_done, misr.interval_fail, occ.ate_on_tst,
       occ.train_busy};
   /* verilator lint_on UNUSEDSIGNAL */
 

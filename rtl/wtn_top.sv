@@ -76,6 +76,10 @@ module wtn_top
   wtn_occ_if occ_if ();
   wtn_qch_if qch_if ();
   wtn_xctl_if xctl_if ();
+  wtn_ate_if ate_if ();
+  wtn_diag_if diag_if ();
+
+  logic [NUM_CHAINS-1:0] ate_scan_in;
 
   // system reset
   wtn_rst_sync u_rst_sys (
@@ -99,7 +103,14 @@ module wtn_top
       .prdata   (prdata),
       .pready   (pready),
       .pslverr  (pslverr),
+      .tck      (tck),
+      .trst_n   (trst_n),
+      .tms      (tms),
+      .tdi      (tdi),
+      .tdo      (tdo),
+      .tdo_en   (tdo_en),
       .ctrl     (ctrl_if.acc),
+      .diag     (diag_if.acc),
       .fault_det(fault_det),
       .fault_inf(fault_inf),
       .irq      (irq)
@@ -116,6 +127,8 @@ module wtn_top
       .occ   (occ_if.seq),
       .qch   (qch_if.seq),
       .xctl  (xctl_if.seq),
+      .ate   (ate_if.seq),
+      .diag  (diag_if.seq),
       .dom_se(dom_se)
   );
 
@@ -193,27 +206,36 @@ module wtn_top
       .dom_clk  (dom_clk)
   );
 
-  assign dom_si = prpg_if.scan_in;
+  // ate framer, decompressor and compactor
+  wtn_ate u_ate (
+      .clk_sys  (clk_sys),
+      .rst      (rst),
+      .clk_tst  (clk_tst),
+      .rst_tst_n(rst_tst_n),
+      .ate_if   (ate_if.ate),
+      .mask_if  (mask_if.cmp),
+      .occ_if   (occ_if.ate),
+      .ate_si   (ate_si),
+      .ate_so   (ate_so),
+      .dom_so   (dom_so),
+      .scan_in  (ate_scan_in)
+  );
 
-  // tap, ate framer, decompressor and compactor are not built yet: idle outputs
-  assign tdo    = 1'b0;
-  assign tdo_en = 1'b0;
-  assign ate_so = '0;
+  // diagnosis and capture buffer
+  wtn_diag u_diag (
+      .clk    (clk_sys),
+      .rst    (rst),
+      .diag_if(diag_if.diag),
+      .misr_if(misr_if.diag)
+  );
 
-  // inputs of the parts not built yet, and strobes read only by the bound checkers
+  // scan-in source, static for a whole session
+  assign dom_si = ate_if.scan_select ? ate_scan_in : prpg_if.scan_in;
+
+  // strobes read only by the bound checkers
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    tck,
-    trst_n,
-    tms,
-    tdi,
-    ate_si,
-    mask_if.ate_mask,
-    prpg_if.state,
-    misr_if.pattern_last,
-    misr_if.signature
-  };
+  logic unused_strobes;
+  assign unused_strobes = ^{prpg_if.state, misr_if.signature};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

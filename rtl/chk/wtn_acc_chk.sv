@@ -183,7 +183,7 @@ bind wtn_acc wtn_acc_chk u_acc_chk (
     .busy        (ctrl.status.busy),
     .ev_done     (ctrl.ev_done),
     .ev_err      (ctrl.ev_err),
-    .ev_diag     (ctrl.ev_diag),
+    .ev_diag     (diag.ev_diag),
     .ev_fault_det(ctrl.ev_fault_det),
     .ev_fault_inf(ctrl.ev_fault_inf),
     .fault_det   (fault_det),
