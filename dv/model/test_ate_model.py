@@ -1,0 +1,385 @@
+#!/usr/bin/env python3
+import subprocess
+import sys
+import tempfile
+import time
+import traceback
+from pathlib import Path
+
+import galois
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import gen_ate_case  # noqa: E402
+import wtn_ate_model as am  # noqa: E402
+import wtn_model as wm  # noqa: E402
+
+CASES = HERE.parents[0] / 'tests' / 'cases'
+ATE_CASES = ('ate_basic', 'ate_stagger', 'ate_short', 'ate_observe')
+
+# encoding measurement: the requirement's target, and the configuration it is measured at
+ENCODE_TARGET = 0.98
+ENCODE_CUBES = 1000
+ENCODE_CHAIN_LEN = 150
+ENCODE_WARMUP = 7
+ENCODE_MAX_CARE = 360
+CUBE_SEED = 1
+FILL_SEED = 2
+
+checks = []
+notes = []
+_model = None
+
+
+def check(function):
+    checks.append(function)
+    return function
+
+
+def shared_model():
+    global _model
+    if _model is None:
+        _model = am.AteModel()
+    return _model
+
+
+# bit-serial decompressor, one stage per list entry
+
+def serial_decompress(ate_si, warmup, chain_len):
+    table = wm.tables()['decompressor']
+    stages = [0] * 64
+    rows = []
+    for cycle, byte in enumerate(ate_si):
+        feedback = stages[63] ^ stages[62] ^ stages[60] ^ stages[59]
+        stages = [feedback] + stages[:63]
+        for channel in range(8):
+            stages[8 * channel] ^= (byte >> channel) & 1
+        if cycle >= warmup:
+            rows.append([stages[a] ^ stages[b] ^ stages[c] for a, b, c in table.tolist()])
+    assert len(rows) == chain_len
+    return np.array(rows, dtype=np.uint8)
+
+
+@check
+def decompressor_bit_serial():
+    rng = np.random.default_rng(31)
+    for warmup, chain_len in ((0, 1), (0, 150), (4, 8), (7, 150), (15, 37)):
+        decompressor = am.Decompressor(warmup, chain_len)
+        for _ in range(3):
+            ate_si = [int(value) for value in rng.integers(0, 256, warmup + chain_len)]
+            expected = serial_decompress(ate_si, warmup, chain_len)
+            assert np.array_equal(am.decompress(ate_si, warmup, chain_len), expected), (warmup, chain_len)
+            assert np.array_equal(decompressor.expand(ate_si), expected), (warmup, chain_len)
+
+    # one bit on channel k in the first cycle appears at stage 8k and moves up one stage per cycle
+    state = am.inject(0, 0x81)
+    assert state == 1 | 1 << 56
+    assert wm.prpg_step(1 << 63) == 1 and wm.prpg_step(1 << 59) == (1 << 60) | 1
+
+
+@check
+def solver_round_trip():
+    # solvable cubes must load exactly, and the solver's verdict must agree with the rank over GF(2)
+    field = galois.GF(2)
+    rng = np.random.default_rng(41)
+    fill = np.random.default_rng(42)
+    verdicts = {True: 0, False: 0}
+    for warmup, chain_len, max_care, count in ((0, 150, 360, 12), (4, 150, 360, 12), (2, 8, 120, 12)):
+        decompressor = am.Decompressor(warmup, chain_len)
+        for _ in range(count):
+            cube = am.random_cube(rng, chain_len, max_care)
+            ate_si = decompressor.solve(cube, fill)
+            matrix, rhs = decompressor.equations(cube)
+            bits = field(decompressor.unpack(matrix))
+            augmented = field(np.concatenate([decompressor.unpack(matrix), rhs[:, None]], axis=1))
+            solvable = np.linalg.matrix_rank(bits) == np.linalg.matrix_rank(augmented)
+            assert (ate_si is not None) == solvable, (warmup, chain_len, len(cube))
+            verdicts[solvable] += 1
+            if ate_si is not None:
+                assert len(ate_si) == warmup + chain_len and all(0 <= byte < 256 for byte in ate_si)
+                assert am.cube_met(cube, serial_decompress(ate_si, warmup, chain_len))
+    assert verdicts[True] and verdicts[False], verdicts
+
+    # free variables are filled from the generator, so two fills differ and both load the cube
+    decompressor = am.Decompressor(4, 150)
+    cube = am.random_cube(np.random.default_rng(43), 150, 40)
+    first = decompressor.solve(cube, np.random.default_rng(1))
+    second = decompressor.solve(cube, np.random.default_rng(2))
+    assert first != second
+    assert am.cube_met(cube, am.decompress(first, 4, 150)) and am.cube_met(cube, am.decompress(second, 4, 150))
+
+
+@check
+def compactor_modes():
+    static = np.zeros(wm.CHAINS, dtype=np.uint8)
+    static[[5, 77]] = 1
+    every = np.ones(wm.CHAINS, dtype=np.uint8)
+    cases = [
+        (am.mask_word(0, [1, 2, 3]), every),
+        (am.mask_word(3, [1, 2, 3]), every),
+        (am.mask_word(1, [9, 159]), np.array([chain not in (9, 159) for chain in range(wm.CHAINS)])),
+        (am.mask_word(1, [200, 160, 0]), np.array([chain != 0 for chain in range(wm.CHAINS)])),
+        (am.mask_word(2, [12, 13, 14]), np.array([chain == 12 for chain in range(wm.CHAINS)])),
+        (am.mask_word(2, [255, 13]), np.zeros(wm.CHAINS)),
+        (am.mask_word(1, [9], spare=0x3F), np.array([chain != 9 for chain in range(wm.CHAINS)])),
+    ]
+    for word, unmasked in cases:
+        assert np.array_equal(am.word_mask_bits(word), 1 - unmasked.astype(np.uint8)), f'{word:08x}'
+        observed = am.observed_chains(word, static)
+        assert not observed[5] and not observed[77]
+    assert am.mask_word(1, [39, 119, 159], spare=0x3F) == 0xFD9F_7727
+
+    # ate_so[k] against a loop over the chains, X wherever an observed chain is X
+    rng = np.random.default_rng(51)
+    unload = rng.integers(0, 2, (40, wm.CHAINS), dtype=np.uint8)
+    unload[rng.random(unload.shape) < 0.01] = am.X
+    for word, _ in cases:
+        observed = am.observed_chains(word, static)
+        out = am.compact(unload, observed)
+        for row in range(unload.shape[0]):
+            for channel in range(am.CHANNELS):
+                values = [unload[row, chain] for chain in range(wm.CHAINS)
+                          if chain % 8 == channel and observed[chain]]
+                expected = am.X if am.X in values else sum(values) % 2
+                assert out[row, channel] == expected
+
+
+@check
+def configuration_words():
+    assert am.k_min(wm.Capture()) == 15
+    assert am.k_min(wm.Capture((4, 4, 4, 4), 0, True)) == 22
+    assert am.k_min(wm.Capture((1, 1, 1, 1))) == 15
+    assert am.k_min(wm.Capture((4, 1, 1, 1), 0b0001, True)) == 16
+    word = am.comp_cfg(150, 4, 15, 6)
+    assert word & 1 and (word >> 1) & 0xFF == 150 and (word >> 9) & 0xF == 4
+    assert (word >> 13) & 0x3F == 15 and (word >> 19) & 0xFFFF == 6 and not word >> 35
+    assert am.comp_cfg(1, 0, 63, 65535, start=False, stop=True) == (1 << 1 | 63 << 13 | 0xFFFF << 19 | 1 << 35)
+    assert am.AteConfig(k=14).errors() and not am.AteConfig(k=15).errors()
+    assert am.AteConfig(chain_len=151).errors() and am.AteConfig(warmup=16).errors()
+
+
+# framing against an edge-by-edge model of the tester domain, with a core whose capture inverts every cell
+
+class InvertingAte(am.AteModel):
+    def capture(self, state, capture):
+        return 1 - state
+
+
+def edge_model(lines, config, before):
+    """ate_so sampled at every edge, for the ate_si of the lines."""
+    table = wm.tables()['decompressor']
+    chains = [list(before[chain]) for chain in range(wm.CHAINS)]
+    length = config.period()
+    so_register = 0
+    pending = None
+    running = False
+    cycle = 0
+    period = 0
+    word = 0
+    state = 0
+    sampled = []
+    for drive, _, _ in lines:
+        sampled.append(so_register)
+
+        # shift pulse one edge after its ate_si sample
+        so_register = 0
+        if pending is not None:
+            observed = am.observed_chains(word, config.static_mask)
+            for chain in range(wm.CHAINS):
+                if observed[chain] and chains[chain][-1]:
+                    so_register ^= 1 << (chain % 8)
+            for chain in range(wm.CHAINS):
+                chains[chain] = [pending[chain]] + chains[chain][:-1]
+            pending = None
+
+        if not running:
+            running = drive == am.START_CODE
+            continue
+        if cycle == 0:
+            if period > 0:
+                chains = [[1 - value for value in cells] for cells in chains]
+            word = 0
+            state = 0
+        if cycle < am.MASK_LOAD_CYCLES:
+            word |= drive << (8 * cycle)
+        elif cycle < am.MASK_LOAD_CYCLES + config.warmup + config.chain_len:
+            feedback = ((state >> 63) ^ (state >> 62) ^ (state >> 60) ^ (state >> 59)) & 1
+            state = ((state << 1) & wm.WORD_MASK) | feedback
+            for channel in range(8):
+                state ^= ((drive >> channel) & 1) << (8 * channel)
+            if cycle >= am.MASK_LOAD_CYCLES + config.warmup:
+                pending = [((state >> a) ^ (state >> b) ^ (state >> c)) & 1 for a, b, c in table.tolist()]
+        cycle += 1
+        if cycle == length:
+            cycle = 0
+            period += 1
+    return sampled
+
+
+@check
+def framing_edge_by_edge():
+    rng = np.random.default_rng(61)
+    for chain_len, warmup, k in ((150, 0, 15), (8, 3, 20), (1, 15, 63)):
+        static = (rng.random(wm.CHAINS) < 0.1).astype(np.uint8)
+        config = am.AteConfig(chain_len=chain_len, warmup=warmup, k=k, patterns=3, static_mask=static)
+        period_si = [[int(value) for value in rng.integers(0, 256, warmup + chain_len)] for _ in range(4)]
+        words = [am.mask_word(0), am.mask_word(1, [3, 11, 200]), am.mask_word(2, [42]), am.mask_word(3, [1])]
+        before = rng.integers(0, 2, (wm.CHAINS, wm.MAX_CHAIN_LEN), dtype=np.uint8)
+        result = InvertingAte().run(config, period_si, words, before=before.copy())
+        lines = am.stream_lines(config, period_si, words, result.ate_so, np.random.default_rng(1))
+        assert len(lines) == 1 + 3 * config.period() + 4 + warmup + chain_len + 2
+        sampled = edge_model(lines, config, before)
+        unload_edges = [1 + period * config.period() + 6 + warmup + shift
+                        for period in range(4) for shift in range(chain_len)]
+        for index, (drive, expect, care) in enumerate(lines):
+            assert 0 <= drive < 256
+            if index in unload_edges[:chain_len]:
+                assert care == 0
+                continue
+            assert care == 0xFF, (chain_len, index)
+            assert expect == sampled[index], (chain_len, index, expect, sampled[index])
+        assert any(lines[edge][1] for edge in unload_edges[chain_len:])
+        assert all(lines[index][1] == 0 for index in range(len(lines)) if index not in unload_edges)
+
+
+# mask words against X, and the case folders
+
+def generated_cases():
+    results = {}
+    with tempfile.TemporaryDirectory() as folder:
+        for name in ATE_CASES:
+            outdir = Path(folder) / name
+            generated = gen_ate_case.generate(CASES / f'{name}.json', outdir, shared_model())
+            results[name] = generated + ((outdir / 'ate_stream.txt').read_text(),)
+    return results
+
+
+_cases = None
+
+
+def cases():
+    global _cases
+    if _cases is None:
+        _cases = generated_cases()
+    return _cases
+
+
+@check
+def mask_word_stops_x():
+    for name in ('ate_basic', 'ate_stagger', 'ate_observe'):
+        config, words, _, result, _ = cases()[name]
+        unmasked_x = []
+        for period in range(1, config.patterns + 1):
+            with_word = am.compact(result.unload[period], am.observed_chains(words[period], config.static_mask))
+            without = am.compact(result.unload[period], am.observed_chains(am.mask_word(0), config.static_mask))
+            assert not (with_word == am.X).any(), (name, period)
+            if (without == am.X).any():
+                unmasked_x.append(period)
+            assert np.array_equal(with_word, result.ate_so[period])
+        if name == 'ate_basic':
+            assert unmasked_x, 'no pattern of ate_basic puts X on ate_so without its mask word'
+            notes.append(f'ate_basic: X on ate_so without the mask word in periods {unmasked_x}, none with it')
+
+
+@check
+def short_chain_tracks_x():
+    config, words, _, result, _ = cases()['ate_short']
+    assert config.chain_len == 8
+    for period in range(1, config.patterns + 1):
+        observed = am.observed_chains(words[period], config.static_mask)
+        for channel in range(am.CHANNELS):
+            live = [chain for chain in range(channel, wm.CHAINS, 8) if observed[chain]]
+            column = result.ate_so[period][:, channel]
+            if not live:
+                assert (column == 0).all()
+    known = sum(int((rows != am.X).sum()) for rows in result.ate_so[1:])
+    notes.append(f'ate_short: {known} of {config.patterns * 8 * 8} unloaded ate_so bits are known '
+                 f'(the tail cells start unknown)')
+
+
+@check
+def case_folders():
+    case = CASES / 'ate_basic.json'
+    with tempfile.TemporaryDirectory() as folder:
+        run = subprocess.run([sys.executable, str(HERE / 'gen_ate_case.py'), str(case), folder],
+                             capture_output=True, text=True)
+        assert run.returncode == 0, run.stderr
+        cfg = dict(line.split() for line in (Path(folder) / 'ate_cfg.txt').read_text().splitlines())
+        stream = [line.split() for line in (Path(folder) / 'ate_stream.txt').read_text().splitlines()]
+    assert list(cfg) == ['COMP_CFG', 'CFG_CAPTURE'] + [f'ATE_MASK{index}' for index in range(5)] + ['PATTERNS']
+    word = int(cfg['COMP_CFG'], 16)
+    assert word == am.comp_cfg(150, 4, 15, 6) and int(cfg['PATTERNS'], 16) == 6
+    assert int(cfg['CFG_CAPTURE'], 16) == 0x2222
+    assert all(len(fields) == 3 and all(len(value) == 2 for value in fields) for fields in stream)
+    assert len(stream) == 1 + 6 * (4 + 4 + 150 + 15) + 4 + 4 + 150 + 2
+    assert stream[0][0] == 'a5'
+    assert '\n'.join(' '.join(fields) for fields in stream) + '\n' == cases()['ate_basic'][4]
+    config, words, period_si, _, _ = cases()['ate_basic']
+    lines = [tuple(int(value, 16) for value in fields) for fields in stream]
+    assert all(expect & ~care == 0 for _, expect, care in lines)
+    for period in range(config.patterns + 1):
+        first = 1 + period * config.period()
+        assert sum(lines[first + cycle][0] << (8 * cycle) for cycle in range(4)) == words[period]
+        assert [line[0] for line in lines[first + 4:first + 4 + config.warmup + config.chain_len]] == period_si[period]
+    for name, (config, *_) in cases().items():
+        assert config.errors() == [], name
+    observe = cases()['ate_observe'][0]
+    assert observe.static_mask.sum() == 6 and observe.warmup == 15
+    stagger = cases()['ate_stagger'][0]
+    assert stagger.k == am.k_min(stagger.capture) == 22
+
+
+# encoding figure
+
+def encoding_rate(warmup, cubes=ENCODE_CUBES):
+    decompressor = am.Decompressor(warmup, ENCODE_CHAIN_LEN)
+    rng = np.random.default_rng(CUBE_SEED)
+    fill = np.random.default_rng(FILL_SEED)
+    encoded = 0
+    for _ in range(cubes):
+        cube = am.random_cube(rng, ENCODE_CHAIN_LEN, ENCODE_MAX_CARE)
+        ate_si = decompressor.solve(cube, fill)
+        if ate_si is None:
+            continue
+        assert am.cube_met(cube, am.decompress(ate_si, warmup, ENCODE_CHAIN_LEN)), 'solved cube not loaded'
+        encoded += 1
+    return encoded / cubes
+
+
+@check
+def encoding_figure():
+    rate = encoding_rate(ENCODE_WARMUP)
+    print(f'encoding: {rate:.1%} of {ENCODE_CUBES} cubes with 1 to {ENCODE_MAX_CARE} care bits encode at '
+          f'C = {ENCODE_CHAIN_LEN}, WARMUP = {ENCODE_WARMUP} (target {ENCODE_TARGET:.0%})')
+    low = encoding_rate(4)
+    notes.append(f'encoding at WARMUP = 4, same cubes: {low:.1%}')
+    assert rate >= ENCODE_TARGET, f'encoding {rate:.1%} below the target {ENCODE_TARGET:.0%}'
+
+
+def main(argv):
+    selected = set(argv[1:])
+    passed = 0
+    failed = 0
+    for function in checks:
+        if selected and function.__name__ not in selected:
+            continue
+        start = time.time()
+        try:
+            function()
+        except Exception:
+            failed += 1
+            print(f'FAIL {function.__name__}')
+            traceback.print_exc()
+        else:
+            passed += 1
+            print(f'PASS {function.__name__} ({time.time() - start:.1f} s)')
+    for note in notes:
+        print(f'note: {note}')
+    print(f'{passed} passed, {failed} failed')
+    return 1 if failed or not passed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main(sys.argv))
