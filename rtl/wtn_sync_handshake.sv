@@ -29,6 +29,7 @@ module wtn_sync_handshake #(
   logic                   request_seen;
   logic                   acknowledge;
   logic                   take;
+  logic                   delivering;
 
   // source side
   assign acknowledge_seen = acknowledge_src[SYNC_STAGES-1];
@@ -74,38 +75,51 @@ module wtn_sync_handshake #(
   end
 
   // destination side
+  // the request synchronizer has no reset, so it carries the real request level through a
+  // destination reset
   wtn_sync #(
-      .WIDTH(1),
-      .STAGES(SYNC_STAGES),
-      .RESET_VALUE(1'b1)
+      .WIDTH (1),
+      .STAGES(SYNC_STAGES)
   ) u_request_sync (
       .clk(dst_clk),
-      .rst(dst_rst),
+      .rst(1'b0),
       .d  (request),
       .q  (request_dst)
   );
 
   // a word is taken only on a request seen high on two edges after the synchronizer
-  assign take = request_dst & request_seen & ~acknowledge & ~src_in_reset_dst;
+  assign take = request_dst & request_seen & ~acknowledge & ~delivering & ~dst_rst &
+      ~src_in_reset_dst;
 
-  // acknowledge resets to 1, so a request in flight across a destination reset is dropped
+  // a delivery that meets the source's reset is dropped, so none is seen while that reset holds
+  assign dst_valid = delivering & ~src_in_reset_dst;
+
+  // The acknowledge is raised when the delivery is sampled outside a destination reset, so a
+  // delivery that meets the reset is taken again after it. The acknowledge keeps running through
+  // a destination reset and is not reset, so a request pending across that reset is taken once
+  // it ends and one already delivered is not taken again. A reset acknowledge would be read by
+  // the source as the answer to a word it accepted just after the reset. The source's own reset
+  // holds the request low, which clears it.
+  always_ff @(posedge dst_clk) begin
+    request_seen <= request_dst;
+    if (dst_valid && !dst_rst) begin
+      acknowledge <= 1'b1;
+    end else if (!request_dst) begin
+      acknowledge <= 1'b0;
+    end
+  end
+
   // busy also covers a request still on its way to a take, which a source reset may have cut
   always_ff @(posedge dst_clk) begin
     if (dst_rst) begin
-      request_seen <= 1'b1;
-      acknowledge <= 1'b1;
       busy <= 1'b1;
-      dst_valid <= 1'b0;
+      delivering <= 1'b0;
       dst_data <= '0;
     end else begin
-      request_seen <= request_dst;
-      busy <= acknowledge | request_dst | request_seen;
-      dst_valid <= take;
+      busy <= acknowledge | delivering | request_dst | request_seen;
+      delivering <= take;
       if (take) begin
-        acknowledge <= 1'b1;
         dst_data <= word;
-      end else if (!request_dst) begin
-        acknowledge <= 1'b0;
       end
     end
   end

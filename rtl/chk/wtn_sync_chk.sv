@@ -11,7 +11,9 @@ module wtn_sync_chk #(
     input logic             acknowledge_seen,
     input logic [WIDTH-1:0] word,
     input logic             take,
+    input logic             acknowledge,
     input logic             src_in_reset_dst,
+    input logic             delivering,
     input logic             dst_valid,
     input logic [WIDTH-1:0] dst_data
 );
@@ -48,6 +50,9 @@ module wtn_sync_chk #(
   a_valid_single :
   assert property (@(posedge dst_clk) disable iff (dst_rst) dst_valid |=> !dst_valid);
 
+  a_no_valid_in_source_reset :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) dst_valid |-> !src_in_reset_dst);
+
   a_no_take_in_source_reset :
   assert property (@(posedge dst_clk) disable iff (dst_rst) take |-> !src_in_reset_dst);
 
@@ -58,7 +63,14 @@ module wtn_sync_chk #(
 
   a_data_with_valid :
   assert property (@(posedge dst_clk) disable iff (dst_rst)
-      dst_data != dst_data_last |-> dst_valid || dst_rst_last);
+      dst_data != dst_data_last |-> delivering || dst_rst_last);
+
+  // acknowledged only after a delivery sampled outside a destination reset, checked through
+  // that reset too because the acknowledge is not reset
+  a_acknowledge_after_delivery :
+  assert property (@(posedge dst_clk) !acknowledge ##1 acknowledge |-> $past(
+      dst_valid && !dst_rst
+  ));
 
   // the word was settled for a whole destination cycle when it was taken
   a_word_settled :
@@ -79,7 +91,9 @@ bind wtn_sync_handshake wtn_sync_chk #(
     .acknowledge_seen(acknowledge_seen),
     .word            (word),
     .take            (take),
+    .acknowledge     (acknowledge),
     .src_in_reset_dst(src_in_reset_dst),
+    .delivering      (delivering),
     .dst_valid       (dst_valid),
     .dst_data        (dst_data)
 );

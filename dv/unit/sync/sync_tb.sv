@@ -334,7 +334,7 @@ module sync_lane #(
     if (sweep_in_flight[0] == 0) error("no reset hit a word in flight at offset 0");
   endtask
 
-  task automatic test_dst_reset(input bit tolerate);
+  task automatic test_dst_reset(input bit tolerate, input bit keep_all);
     bit traffic_done;
     int unsigned resets;
     word_t word;
@@ -360,10 +360,10 @@ module sync_lane #(
         end
         dst_rst = 1'b1;
         dst_reset_window = 1'b1;
-        mark_droppable();
+        if (!keep_all) mark_droppable();
         repeat ($urandom_range(1, 6)) dst_step();
         dst_rst = 1'b0;
-        mark_droppable();
+        if (!keep_all) mark_droppable();
         resets++;
       end
     join
@@ -431,8 +431,9 @@ module sync_lane #(
       case (test_name)
         "traffic": test_traffic();
         "src_reset_sweep": test_src_reset_sweep();
-        "dst_reset": test_dst_reset(1'b1);
-        "dst_reset_no_loss": test_dst_reset(1'b0);
+        "dst_reset": test_dst_reset(1'b1, 1'b0);
+        "dst_reset_no_loss": test_dst_reset(1'b0, 1'b0);
+        "dst_reset_in_flight": test_dst_reset(1'b0, 1'b1);
         default: error($sformatf("unknown test %s", test_name));
       endcase
     end
