@@ -43,6 +43,13 @@ module wtn_acc
   logic access_error;
   logic [DATA_W-1:0] access_rdata;
   logic bus_in_reset;
+  logic net_valid;
+  logic net_write;
+  apb_addr_t net_addr;
+  logic [DATA_W-1:0] net_wdata;
+  logic net_ready;
+  logic [DATA_W-1:0] net_rdata;
+  logic net_error;
 
   // apb access phase as a register access
   assign access_valid = psel && penable && !rst;
@@ -58,6 +65,13 @@ module wtn_acc
       .access_ready(access_ready),
       .access_rdata(access_rdata),
       .access_error(access_error),
+      .net_valid   (net_valid),
+      .net_write   (net_write),
+      .net_addr    (net_addr),
+      .net_wdata   (net_wdata),
+      .net_ready   (net_ready),
+      .net_rdata   (net_rdata),
+      .net_error   (net_error),
       .ctrl        (ctrl),
       .diag        (diag),
       .fault_det   (fault_det),
@@ -73,15 +87,140 @@ module wtn_acc
   assign pslverr = access_valid && pready && access_error;
   assign prdata = access_rdata;
 
-  // tap: placeholder until the tap is built
-  assign tdo = 1'b0;
-  assign tdo_en = 1'b0;
-  assign ctrl.ate_request = 1'b0;
-  assign ctrl.ate_cfg = '0;
-  assign ctrl.jtag_reset = 1'b0;
+  // tap
+  // tap_reset is set asynchronously by trst_n and released on a tck edge, so it serves as the
+  // asynchronous reset of the COMP_CFG handshake and as the synchronous reset of the tck side
+  // verilator lint_off SYNCASYNCNET
+  logic tap_reset;
+  // verilator lint_on SYNCASYNCNET
+  logic cfg_valid;
+  comp_cfg_t cfg_word;
+  logic cfg_ready;
+  logic ate_request;
+  comp_cfg_t ate_cfg;
+  logic jtag_reset;
+  comp_status_t comp_status_tck;
+  logic ate_ended_tck;
+  logic net_select;
+  logic net_capture;
+  logic net_shift;
+  logic net_update;
+  logic net_tdo;
+
+  wtn_tap u_tap (
+      .tck        (tck),
+      .trst_n     (trst_n),
+      .tms        (tms),
+      .tdi        (tdi),
+      .tdo        (tdo),
+      .tdo_en     (tdo_en),
+      .tap_reset  (tap_reset),
+      .cfg_valid  (cfg_valid),
+      .cfg_word   (cfg_word),
+      .cfg_ready  (cfg_ready),
+      .comp_status(comp_status_tck),
+      .ate_ended  (ate_ended_tck),
+      .net_select (net_select),
+      .net_capture(net_capture),
+      .net_shift  (net_shift),
+      .net_update (net_update),
+      .net_tdo    (net_tdo)
+  );
+
+  // register network
+  wtn_net u_net (
+      .tck       (tck),
+      .trst_n    (trst_n),
+      .tap_reset (tap_reset),
+      .select    (net_select),
+      .capture   (net_capture),
+      .shift     (net_shift),
+      .update    (net_update),
+      .tdi       (tdi),
+      .tdo       (net_tdo),
+      .clk       (clk),
+      .rst       (rst),
+      .jtag_reset(jtag_reset),
+      .net_valid (net_valid),
+      .net_write (net_write),
+      .net_addr  (net_addr),
+      .net_wdata (net_wdata),
+      .net_ready (net_ready),
+      .net_rdata (net_rdata),
+      .net_error (net_error)
+  );
+
+  // jtag reset into the system domain
+  wtn_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
+  ) u_jtag_reset_sync (
+      .clk(clk),
+      .rst(rst),
+      .d  (tap_reset),
+      .q  (jtag_reset)
+  );
+
+  // COMP_CFG updates into the system domain
+  wtn_sync_handshake #(
+      .WIDTH($bits(comp_cfg_t)),
+      .SRC_ASYNC_RESET(1'b1)
+  ) u_cfg_handshake (
+      .src_clk         (tck),
+      .src_rst         (tap_reset),
+      .src_valid       (cfg_valid),
+      .src_data        (cfg_word),
+      .src_ready       (cfg_ready),
+      .dst_clk         (clk),
+      .dst_rst         (rst),
+      .src_in_reset_dst(jtag_reset),
+      .dst_valid       (ate_request),
+      .dst_data        (ate_cfg)
+  );
+
+  assign ctrl.ate_request = ate_request;
+  assign ctrl.ate_cfg = ate_cfg;
+  assign ctrl.jtag_reset = jtag_reset;
+
+  // COMP_STATUS into the tck domain
+  // A fresh copy is offered whenever the handshake is idle, so every word that reaches tck is
+  // whole and a change is seen within two round trips. The jtag reset also resets the source,
+  // because a word held across it would reach tck after it as a stale copy.
+  logic status_src_rst;
+
+  assign status_src_rst = rst || jtag_reset;
+
   // verilator lint_off UNUSEDSIGNAL
-  logic tap_unused;
-  assign tap_unused = ^{tck, trst_n, tms, tdi, ctrl.comp_status, ctrl.ate_ended};
+  // the status copy is refreshed continuously, so its strobes are not needed
+  logic status_ready;
+  logic status_valid;
   // verilator lint_on UNUSEDSIGNAL
+
+  wtn_sync_handshake #(
+      .WIDTH($bits(comp_status_t)),
+      .SRC_ASYNC_RESET(1'b0)
+  ) u_status_handshake (
+      .src_clk         (clk),
+      .src_rst         (status_src_rst),
+      .src_valid       (1'b1),
+      .src_data        (ctrl.comp_status),
+      .src_ready       (status_ready),
+      .dst_clk         (tck),
+      .dst_rst         (tap_reset),
+      .src_in_reset_dst(1'b0),
+      .dst_valid       (status_valid),
+      .dst_data        (comp_status_tck)
+  );
+
+  // ended event into the tck domain
+  wtn_sync_pulse u_ended_sync (
+      .src_clk  (clk),
+      .src_rst  (rst),
+      .src_pulse(ctrl.ate_ended),
+      .dst_clk  (tck),
+      .dst_rst  (tap_reset),
+      .dst_pulse(ate_ended_tck)
+  );
 
 endmodule

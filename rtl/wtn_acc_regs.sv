@@ -16,6 +16,15 @@ module wtn_acc_regs
     output logic      [DATA_W-1:0] access_rdata,
     output logic                   access_error,
 
+    // register network port, full-word accesses held until net_ready
+    input  logic                   net_valid,
+    input  logic                   net_write,
+    input  apb_addr_t              net_addr,
+    input  logic      [DATA_W-1:0] net_wdata,
+    output logic                   net_ready,
+    output logic      [DATA_W-1:0] net_rdata,
+    output logic                   net_error,
+
     wtn_ctrl_if.acc ctrl,
     wtn_diag_if.acc diag,
 
@@ -67,6 +76,11 @@ module wtn_acc_regs
     REG_ATE_MASK
   } reg_e;
 
+  typedef struct packed {
+    reg_e sel;
+    logic [WORD_SEL_W-1:0] word;
+  } decode_t;
+
   // storage
   cfg_session_t cfg_session;
   cfg_capture_t cfg_capture;
@@ -81,19 +95,220 @@ module wtn_acc_regs
   logic [IRQ_W-1:0] irq_enable;
   logic [IRQ_W-1:0] irq_status;
 
-  // decode
-  reg_e reg_sel;
-  logic [WORD_SEL_W-1:0] word_sel;
-  logic read_only;
-  logic config_reg;
-  logic strobe_full;
+  function automatic decode_t decode(input apb_addr_t addr);
+    decode_t result;
+    result.sel  = REG_NONE;
+    result.word = '0;
+    case (addr)
+      ADDR_ID: result.sel = REG_ID;
+      ADDR_CFG_SESSION: result.sel = REG_CFG_SESSION;
+      ADDR_CFG_CAPTURE: result.sel = REG_CFG_CAPTURE;
+      ADDR_CFG_QCH: result.sel = REG_CFG_QCH;
+      ADDR_CFG_QTIMEOUT: result.sel = REG_CFG_QTIMEOUT;
+      ADDR_CFG_OTP_BASE: result.sel = REG_CFG_OTP_BASE;
+      ADDR_CFG_OTP: result.sel = REG_CFG_OTP;
+      ADDR_CFG_DIAG: result.sel = REG_CFG_DIAG;
+      ADDR_CMD: result.sel = REG_CMD;
+      ADDR_STATUS: result.sel = REG_STATUS;
+      ADDR_PREDICT: result.sel = REG_PREDICT;
+      ADDR_CYCLES: result.sel = REG_CYCLES;
+      ADDR_FAIL_MAP: result.sel = REG_FAIL_MAP;
+      ADDR_ERR: result.sel = REG_ERR;
+      ADDR_FAULT: result.sel = REG_FAULT;
+      ADDR_IRQ_EN: result.sel = REG_IRQ_EN;
+      ADDR_IRQ_STATUS: result.sel = REG_IRQ_STATUS;
+      ADDR_DIAG: result.sel = REG_DIAG;
+      ADDR_DIAG_ROW: result.sel = REG_DIAG_ROW;
+      ADDR_MISR_LO: result.sel = REG_MISR_LO;
+      ADDR_MISR_HI: result.sel = REG_MISR_HI;
+      ADDR_COMP_STATUS: result.sel = REG_COMP_STATUS;
+      default: ;
+    endcase
+    for (int word = 0; word < DIAG_DATA_WORDS; word++) begin
+      if (addr == ADDR_DIAG_DATA + apb_addr_t'(WORD_BYTES * word)) begin
+        result.sel  = REG_DIAG_DATA;
+        result.word = WORD_SEL_W'(word);
+      end
+    end
+    for (int word = 0; word < MASK_WORDS; word++) begin
+      if (addr == ADDR_ATE_MASK + apb_addr_t'(WORD_BYTES * word)) begin
+        result.sel  = REG_ATE_MASK;
+        result.word = WORD_SEL_W'(word);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic is_read_only(input reg_e sel);
+    return sel inside {REG_ID, REG_STATUS, REG_PREDICT, REG_CYCLES, REG_FAIL_MAP, REG_ERR,
+        REG_DIAG, REG_MISR_LO, REG_MISR_HI, REG_COMP_STATUS, REG_DIAG_DATA};
+  endfunction
+
+  function automatic logic is_config(input reg_e sel);
+    return sel inside {REG_CFG_SESSION, REG_CFG_CAPTURE, REG_CFG_QCH, REG_CFG_QTIMEOUT,
+        REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_ATE_MASK};
+  endfunction
+
+  // decode of both ports
+  decode_t apb_decode;
+  decode_t net_decode;
   logic config_locked;
-  logic diag_read;
-  logic diag_waited;
-  logic refused;
-  logic cmd_request;
+  logic apb_refused;
+  logic net_refused;
+
+  assign apb_decode = decode(access_addr);
+  assign net_decode = decode(net_addr);
+
+  // A command waiting for its answer also locks the configuration, because the sequencer
+  // checks it meanwhile. The capture buffer window is refused while a session owns the buffer.
+  assign config_locked = ctrl.status.busy || ctrl.status.diag_pending || ctrl.cmd_valid;
+
+  assign apb_refused = (apb_decode.sel == REG_NONE)
+      || (access_write && (!(&access_strb) || is_read_only(
+      apb_decode.sel
+  ) || (is_config(
+      apb_decode.sel
+  ) && config_locked))) || (!access_write && apb_decode.sel == REG_DIAG_DATA && ctrl.status.busy);
+
+  assign net_refused = (net_decode.sel == REG_NONE) || (net_write && (is_read_only(
+      net_decode.sel
+  ) || (is_config(
+      net_decode.sel
+  ) && config_locked))) || (!net_write && net_decode.sel == REG_DIAG_DATA && ctrl.status.busy);
+
+  // The network starts an access only in a cycle without an APB access, so APB is applied
+  // first when both meet. A network access that has started runs to its end beside APB.
+  logic net_started;
+  logic net_active;
+
+  assign net_active = net_valid && (net_started || !access_valid);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      net_started <= 1'b0;
+    end else begin
+      net_started <= net_active && !net_ready;
+    end
+  end
+
+  // command port, shared
+  // A network command that is waiting keeps the port, so an APB command behind it waits too.
+  logic apb_cmd_request;
+  logic net_cmd_request;
+  logic apb_cmd_grant;
+  logic net_cmd_grant;
+  logic net_cmd_owner;
+  cmd_t apb_cmd;
+  cmd_t net_cmd;
+
+  assign apb_cmd_request = access_valid && access_write && apb_decode.sel == REG_CMD
+      && (&access_strb);
+  assign net_cmd_request = net_active && net_write && net_decode.sel == REG_CMD;
+  assign apb_cmd_grant = apb_cmd_request && !net_cmd_owner;
+  assign net_cmd_grant = net_cmd_request && !apb_cmd_grant;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      net_cmd_owner <= 1'b0;
+    end else begin
+      net_cmd_owner <= net_cmd_grant && !ctrl.cmd_done;
+    end
+  end
+
+  assign apb_cmd = '{
+          slice: access_wdata[CMD_SLICE_LSB+:SLICE_W],
+          op: cmd_op_e'(access_wdata[CMD_OP_LSB+:$bits(cmd_op_e)])
+      };
+  assign net_cmd = '{
+          slice: net_wdata[CMD_SLICE_LSB+:SLICE_W],
+          op: cmd_op_e'(net_wdata[CMD_OP_LSB+:$bits(cmd_op_e)])
+      };
+
+  assign ctrl.cmd_valid = apb_cmd_grant || net_cmd_grant;
+  assign ctrl.cmd = apb_cmd_grant ? apb_cmd : net_cmd;
+
+  // capture buffer reads take one wait state for the ram, and at most one port reads per cycle
+  logic apb_diag_read;
+  logic net_diag_read;
+  logic apb_diag_waited;
+  logic net_diag_waited;
+
+  assign apb_diag_read = access_valid && !access_write && apb_decode.sel == REG_DIAG_DATA
+      && !apb_refused;
+  assign net_diag_read = net_active && !net_write && net_decode.sel == REG_DIAG_DATA
+      && !net_refused;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      apb_diag_waited <= 1'b0;
+      net_diag_waited <= 1'b0;
+    end else begin
+      apb_diag_waited <= apb_diag_read && !apb_diag_waited;
+      net_diag_waited <= net_diag_read && !net_diag_waited;
+    end
+  end
+
+  assign diag.read = (apb_diag_read && !apb_diag_waited) || (net_diag_read && !net_diag_waited);
+  assign diag.read_row = diag_row;
+  assign diag.read_word = DIAG_WORD_W'((apb_diag_read && !apb_diag_waited) ? apb_decode.word
+      : net_decode.word);
+
+  // completion
+  assign access_ready = (!apb_cmd_request || (apb_cmd_grant && ctrl.cmd_done))
+      && (!apb_diag_read || apb_diag_waited);
+  assign access_error = apb_refused || (apb_cmd_grant && ctrl.cmd_refused);
+
+  assign net_ready = net_active && (!net_cmd_request || (net_cmd_grant && ctrl.cmd_done))
+      && (!net_diag_read || net_diag_waited);
+  assign net_error = net_refused || (net_cmd_grant && ctrl.cmd_refused);
+
+  // read mux
+  function automatic logic [DATA_W-1:0] read_value(input decode_t selected);
+    unique case (selected.sel)
+      REG_ID: return ID_VALUE;
+      REG_CFG_SESSION: return DATA_W'(cfg_session);
+      REG_CFG_CAPTURE: return DATA_W'(cfg_capture);
+      REG_CFG_QCH: return DATA_W'(cfg_qch);
+      REG_CFG_QTIMEOUT: return DATA_W'(cfg_qtimeout);
+      REG_CFG_OTP_BASE: return {cfg_otp_base, 2'b00};
+      REG_CFG_OTP: return DATA_W'(cfg_otp);
+      REG_CFG_DIAG: return DATA_W'(cfg_diag_enable);
+      REG_STATUS: return DATA_W'(ctrl.status);
+      REG_PREDICT: return ctrl.predict;
+      REG_CYCLES: return ctrl.cycles;
+      REG_FAIL_MAP: return ctrl.fail_map;
+      REG_ERR: return DATA_W'(ctrl.err);
+      REG_FAULT: return DATA_W'(fault);
+      REG_IRQ_EN: return DATA_W'(irq_enable);
+      REG_IRQ_STATUS: return DATA_W'(irq_status);
+      REG_DIAG: return DATA_W'(diag.result);
+      REG_DIAG_ROW: return DATA_W'(diag_row);
+      REG_MISR_LO: return ctrl.misr_value[0+:DATA_W];
+      REG_MISR_HI: return ctrl.misr_value[DATA_W+:DATA_W];
+      REG_COMP_STATUS: return DATA_W'(ctrl.comp_status);
+      REG_ATE_MASK: return ate_mask[DATA_W*selected.word+:DATA_W];
+      REG_DIAG_DATA: return diag.read_data;
+      default: return '0;
+    endcase
+  endfunction
+
+  assign access_rdata = (access_valid && !access_write && !apb_refused) ? read_value(
+      apb_decode
+  ) : '0;
+  assign net_rdata = (net_active && !net_write && !net_refused) ? read_value(net_decode) : '0;
+
+  // one write per cycle, from whichever port commits
+  logic apb_commit;
+  logic net_commit;
   logic write_commit;
-  logic [DATA_W-1:0] read_value;
+  decode_t write_decode;
+  logic [DATA_W-1:0] write_data;
+
+  assign apb_commit   = access_valid && access_write && !apb_refused && apb_decode.sel != REG_CMD;
+  assign net_commit   = net_active && net_write && !net_refused && net_decode.sel != REG_CMD;
+  assign write_commit = apb_commit || net_commit;
+  assign write_decode = apb_commit ? apb_decode : net_decode;
+  assign write_data   = apb_commit ? access_wdata : net_wdata;
 
   // write data as register values, reserved bits cleared
   cfg_session_t session_value;
@@ -105,135 +320,21 @@ module wtn_acc_regs
   logic [IRQ_W-1:0] irq_set;
 
   always_comb begin
-    reg_sel  = REG_NONE;
-    word_sel = '0;
-    case (access_addr)
-      ADDR_ID: reg_sel = REG_ID;
-      ADDR_CFG_SESSION: reg_sel = REG_CFG_SESSION;
-      ADDR_CFG_CAPTURE: reg_sel = REG_CFG_CAPTURE;
-      ADDR_CFG_QCH: reg_sel = REG_CFG_QCH;
-      ADDR_CFG_QTIMEOUT: reg_sel = REG_CFG_QTIMEOUT;
-      ADDR_CFG_OTP_BASE: reg_sel = REG_CFG_OTP_BASE;
-      ADDR_CFG_OTP: reg_sel = REG_CFG_OTP;
-      ADDR_CFG_DIAG: reg_sel = REG_CFG_DIAG;
-      ADDR_CMD: reg_sel = REG_CMD;
-      ADDR_STATUS: reg_sel = REG_STATUS;
-      ADDR_PREDICT: reg_sel = REG_PREDICT;
-      ADDR_CYCLES: reg_sel = REG_CYCLES;
-      ADDR_FAIL_MAP: reg_sel = REG_FAIL_MAP;
-      ADDR_ERR: reg_sel = REG_ERR;
-      ADDR_FAULT: reg_sel = REG_FAULT;
-      ADDR_IRQ_EN: reg_sel = REG_IRQ_EN;
-      ADDR_IRQ_STATUS: reg_sel = REG_IRQ_STATUS;
-      ADDR_DIAG: reg_sel = REG_DIAG;
-      ADDR_DIAG_ROW: reg_sel = REG_DIAG_ROW;
-      ADDR_MISR_LO: reg_sel = REG_MISR_LO;
-      ADDR_MISR_HI: reg_sel = REG_MISR_HI;
-      ADDR_COMP_STATUS: reg_sel = REG_COMP_STATUS;
-      default: ;
-    endcase
-    for (int word = 0; word < DIAG_DATA_WORDS; word++) begin
-      if (access_addr == ADDR_DIAG_DATA + apb_addr_t'(WORD_BYTES * word)) begin
-        reg_sel  = REG_DIAG_DATA;
-        word_sel = WORD_SEL_W'(word);
-      end
-    end
-    for (int word = 0; word < MASK_WORDS; word++) begin
-      if (access_addr == ADDR_ATE_MASK + apb_addr_t'(WORD_BYTES * word)) begin
-        reg_sel  = REG_ATE_MASK;
-        word_sel = WORD_SEL_W'(word);
-      end
-    end
-  end
-
-  assign read_only = reg_sel inside {REG_ID, REG_STATUS, REG_PREDICT, REG_CYCLES, REG_FAIL_MAP,
-      REG_ERR, REG_DIAG, REG_MISR_LO, REG_MISR_HI, REG_COMP_STATUS, REG_DIAG_DATA};
-  assign config_reg = reg_sel inside {REG_CFG_SESSION, REG_CFG_CAPTURE, REG_CFG_QCH,
-      REG_CFG_QTIMEOUT, REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_ATE_MASK};
-  assign strobe_full = &access_strb;
-
-  // the capture buffer window is refused while a session owns the buffer
-  assign config_locked = ctrl.status.busy || ctrl.status.diag_pending;
-  assign refused = (reg_sel == REG_NONE)
-      || (access_write && (!strobe_full || read_only || (config_reg && config_locked)))
-      || (!access_write && reg_sel == REG_DIAG_DATA && ctrl.status.busy);
-
-  // command handshake, held for as long as the access waits
-  assign cmd_request = access_valid && access_write && reg_sel == REG_CMD && strobe_full;
-  assign ctrl.cmd_valid = cmd_request;
-  assign ctrl.cmd = '{
-          slice: access_wdata[CMD_SLICE_LSB+:SLICE_W],
-          op: cmd_op_e'(access_wdata[CMD_OP_LSB+:$bits(cmd_op_e)])
-      };
-
-  // capture buffer reads take one wait state for the ram
-  assign diag_read = access_valid && !access_write && reg_sel == REG_DIAG_DATA && !refused;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      diag_waited <= 1'b0;
-    end else begin
-      diag_waited <= diag_read && !diag_waited;
-    end
-  end
-
-  assign access_ready = (!cmd_request || ctrl.cmd_done) && (!diag_read || diag_waited);
-
-  assign diag.read = diag_read && !diag_waited;
-  assign diag.read_row = diag_row;
-  assign diag.read_word = DIAG_WORD_W'(word_sel);
-
-  assign access_error = refused || (cmd_request && ctrl.cmd_refused);
-  assign write_commit = access_valid && access_write && !refused && reg_sel != REG_CMD;
-
-  // read mux
-  always_comb begin
-    read_value = '0;
-    case (reg_sel)
-      REG_ID: read_value = ID_VALUE;
-      REG_CFG_SESSION: read_value = DATA_W'(cfg_session);
-      REG_CFG_CAPTURE: read_value = DATA_W'(cfg_capture);
-      REG_CFG_QCH: read_value = DATA_W'(cfg_qch);
-      REG_CFG_QTIMEOUT: read_value = DATA_W'(cfg_qtimeout);
-      REG_CFG_OTP_BASE: read_value = {cfg_otp_base, 2'b00};
-      REG_CFG_OTP: read_value = DATA_W'(cfg_otp);
-      REG_CFG_DIAG: read_value = DATA_W'(cfg_diag_enable);
-      REG_STATUS: read_value = DATA_W'(ctrl.status);
-      REG_PREDICT: read_value = ctrl.predict;
-      REG_CYCLES: read_value = ctrl.cycles;
-      REG_FAIL_MAP: read_value = ctrl.fail_map;
-      REG_ERR: read_value = DATA_W'(ctrl.err);
-      REG_FAULT: read_value = DATA_W'(fault);
-      REG_IRQ_EN: read_value = DATA_W'(irq_enable);
-      REG_IRQ_STATUS: read_value = DATA_W'(irq_status);
-      REG_DIAG: read_value = DATA_W'(diag.result);
-      REG_DIAG_ROW: read_value = DATA_W'(diag_row);
-      REG_MISR_LO: read_value = ctrl.misr_value[0+:DATA_W];
-      REG_MISR_HI: read_value = ctrl.misr_value[DATA_W+:DATA_W];
-      REG_COMP_STATUS: read_value = DATA_W'(ctrl.comp_status);
-      REG_ATE_MASK: read_value = ate_mask[DATA_W*word_sel+:DATA_W];
-      REG_DIAG_DATA: read_value = diag.read_data;
-      default: read_value = '0;
-    endcase
-  end
-
-  assign access_rdata = (access_valid && !access_write && !refused) ? read_value : '0;
-
-  // writes
-  always_comb begin
-    session_value = cfg_session_t'(access_wdata);
+    session_value = cfg_session_t'(write_data);
     session_value.reserved_23_21 = '0;
     session_value.reserved_3 = 1'b0;
-    qch_value = cfg_qch_t'(access_wdata);
+    qch_value = cfg_qch_t'(write_data);
     qch_value.reserved_30_24 = '0;
     qch_value.reserved_7_4 = '0;
-    otp_value = cfg_otp_t'(access_wdata[$bits(cfg_otp_t)-1:0]);
+    otp_value = cfg_otp_t'(write_data[$bits(cfg_otp_t)-1:0]);
     otp_value.reserved_7_4 = '0;
   end
 
   // a hardware set wins over a write-1-to-clear in the same cycle
-  assign fault_clear = (write_commit && reg_sel == REG_FAULT) ? access_wdata[FAULT_W-1:0] : '0;
-  assign irq_clear   = (write_commit && reg_sel == REG_IRQ_STATUS) ? access_wdata[IRQ_W-1:0] : '0;
+  assign fault_clear = (write_commit && write_decode.sel == REG_FAULT) ? write_data[FAULT_W-1:0]
+      : '0;
+  assign irq_clear = (write_commit && write_decode.sel == REG_IRQ_STATUS) ?
+      write_data[IRQ_W-1:0] : '0;
 
   always_comb begin
     fault_set = '0;
@@ -261,17 +362,17 @@ module wtn_acc_regs
       irq_status <= '0;
     end else begin
       if (write_commit) begin
-        case (reg_sel)
+        case (write_decode.sel)
           REG_CFG_SESSION: cfg_session <= session_value;
-          REG_CFG_CAPTURE: cfg_capture <= cfg_capture_t'(access_wdata[$bits(cfg_capture_t)-1:0]);
+          REG_CFG_CAPTURE: cfg_capture <= cfg_capture_t'(write_data[$bits(cfg_capture_t)-1:0]);
           REG_CFG_QCH: cfg_qch <= qch_value;
-          REG_CFG_QTIMEOUT: cfg_qtimeout <= access_wdata[QTIMEOUT_W-1:0];
-          REG_CFG_OTP_BASE: cfg_otp_base <= access_wdata[DATA_W-1:DATA_W-OTP_BASE_W];
+          REG_CFG_QTIMEOUT: cfg_qtimeout <= write_data[QTIMEOUT_W-1:0];
+          REG_CFG_OTP_BASE: cfg_otp_base <= write_data[DATA_W-1:DATA_W-OTP_BASE_W];
           REG_CFG_OTP: cfg_otp <= otp_value;
-          REG_CFG_DIAG: cfg_diag_enable <= access_wdata[0];
-          REG_ATE_MASK: ate_mask[DATA_W*word_sel+:DATA_W] <= access_wdata;
-          REG_DIAG_ROW: diag_row <= access_wdata[LEN_W-1:0];
-          REG_IRQ_EN: irq_enable <= access_wdata[IRQ_W-1:0];
+          REG_CFG_DIAG: cfg_diag_enable <= write_data[0];
+          REG_ATE_MASK: ate_mask[DATA_W*write_decode.word+:DATA_W] <= write_data;
+          REG_DIAG_ROW: diag_row <= write_data[LEN_W-1:0];
+          REG_IRQ_EN: irq_enable <= write_data[IRQ_W-1:0];
           default: ;
         endcase
       end

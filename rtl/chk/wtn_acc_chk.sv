@@ -31,7 +31,24 @@ module wtn_acc_chk
     input logic fault_inf,
     input logic irq,
     input logic [2:0] irq_status,
-    input logic [2:0] irq_enable
+    input logic [2:0] irq_enable,
+
+    // second port of the register file
+    input logic net_valid,
+    input logic net_write,
+    input apb_addr_t net_addr,
+    input logic [31:0] net_wdata,
+    input logic net_ready,
+    input logic net_started,
+    input logic apb_cmd_request,
+    input logic apb_cmd_grant,
+    input logic net_cmd_request,
+    input logic net_cmd_grant,
+    input logic apb_commit,
+    input logic net_commit,
+    input logic apb_diag_read,
+    input logic net_diag_read,
+    input logic net_diag_waited
 );
 
   logic cmd_write;
@@ -100,7 +117,11 @@ module wtn_acc_chk
 
   // command handshake
   a_cmd_from_access :
-  assert property (@(posedge clk) disable iff (rst) cmd_valid |-> psel && penable && cmd_write);
+  assert property (@(posedge clk) disable iff (rst)
+      cmd_valid |-> (apb_cmd_grant && psel && penable && cmd_write) || net_cmd_grant);
+
+  a_one_cmd_owner :
+  assert property (@(posedge clk) disable iff (rst) !(apb_cmd_grant && net_cmd_grant));
 
   a_cmd_held :
   assert property (@(posedge clk) disable iff (rst) cmd_valid && !cmd_done |=> cmd_valid && $stable(
@@ -112,7 +133,42 @@ module wtn_acc_chk
 
   a_cmd_completes :
   assert property (@(posedge clk) disable iff (rst || !rst_sys_n)
-      cmd_valid |-> pready == cmd_done && pslverr == (cmd_done && cmd_refused));
+      apb_cmd_grant |-> pready == cmd_done && pslverr == (cmd_done && cmd_refused));
+
+  a_cmd_waits_for_port :
+  assert property (@(posedge clk) disable iff (rst) apb_cmd_request && !apb_cmd_grant |-> !pready);
+
+  // second port: one access at a time, held until it completes
+  a_net_held :
+  assert property (@(posedge clk) disable iff (rst)
+      net_valid && !net_ready |=> net_valid && $stable(
+      net_write
+  ) && $stable(
+      net_addr
+  ) && $stable(
+      net_wdata
+  ));
+
+  // meeting rule: a network access does not start in a cycle with an APB access
+  a_net_after_apb :
+  assert property (@(posedge clk) disable iff (rst)
+      net_valid && !net_started && psel && penable |-> !net_ready && !net_commit && !net_cmd_grant);
+
+  a_apb_cmd_first :
+  assert property (@(posedge clk) disable iff (rst) apb_cmd_request && net_cmd_request && !$past(
+      net_cmd_grant && !cmd_done
+  ) |-> apb_cmd_grant);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (rst) !(apb_commit && net_commit));
+
+  a_one_ram_read :
+  assert property (@(posedge clk) disable iff (rst)
+      !(apb_diag_read && net_diag_read && !net_diag_waited));
+
+  a_net_diag_one_wait_state :
+  assert property (@(posedge clk) disable iff (rst)
+      net_diag_read && !net_diag_waited |-> !net_ready ##1 net_ready);
 
   always_ff @(posedge clk) begin
     if (rst || !cmd_valid || cmd_done) cmd_wait <= '0;
@@ -144,12 +200,12 @@ module wtn_acc_chk
   a_det_sticky :
   assert property (@(posedge clk) disable iff (rst)
       fault_det && !(complete && pwrite && paddr == ADDR_FAULT && pstrb == 4'hF && pwdata[0])
-      |=> fault_det);
+      && !(net_commit && net_addr == ADDR_FAULT && net_wdata[0]) |=> fault_det);
 
   a_inf_sticky :
   assert property (@(posedge clk) disable iff (rst)
       fault_inf && !(complete && pwrite && paddr == ADDR_FAULT && pstrb == 4'hF && pwdata[1])
-      |=> fault_inf);
+      && !(net_commit && net_addr == ADDR_FAULT && net_wdata[1]) |=> fault_inf);
 
   c_cmd_refused :
   cover property (@(posedge clk) disable iff (rst) cmd_done && cmd_refused);
@@ -163,32 +219,47 @@ module wtn_acc_chk
 endmodule
 
 bind wtn_acc wtn_acc_chk u_acc_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .rst_sys_n   (rst_sys_n),
-    .psel        (psel),
-    .penable     (penable),
-    .pwrite      (pwrite),
-    .paddr       (paddr),
-    .pwdata      (pwdata),
-    .pstrb       (pstrb),
-    .prdata      (prdata),
-    .pready      (pready),
-    .pslverr     (pslverr),
-    .cfg         (ctrl.cfg),
-    .cmd_valid   (ctrl.cmd_valid),
-    .cmd         (ctrl.cmd),
-    .cmd_done    (ctrl.cmd_done),
-    .cmd_refused (ctrl.cmd_refused),
-    .busy        (ctrl.status.busy),
-    .ev_done     (ctrl.ev_done),
-    .ev_err      (ctrl.ev_err),
-    .ev_diag     (diag.ev_diag),
-    .ev_fault_det(ctrl.ev_fault_det),
-    .ev_fault_inf(ctrl.ev_fault_inf),
-    .fault_det   (fault_det),
-    .fault_inf   (fault_inf),
-    .irq         (irq),
-    .irq_status  (u_regs.irq_status),
-    .irq_enable  (u_regs.irq_enable)
+    .clk            (clk),
+    .rst            (rst),
+    .rst_sys_n      (rst_sys_n),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .cfg            (ctrl.cfg),
+    .cmd_valid      (ctrl.cmd_valid),
+    .cmd            (ctrl.cmd),
+    .cmd_done       (ctrl.cmd_done),
+    .cmd_refused    (ctrl.cmd_refused),
+    .busy           (ctrl.status.busy),
+    .ev_done        (ctrl.ev_done),
+    .ev_err         (ctrl.ev_err),
+    .ev_diag        (diag.ev_diag),
+    .ev_fault_det   (ctrl.ev_fault_det),
+    .ev_fault_inf   (ctrl.ev_fault_inf),
+    .fault_det      (fault_det),
+    .fault_inf      (fault_inf),
+    .irq            (irq),
+    .irq_status     (u_regs.irq_status),
+    .irq_enable     (u_regs.irq_enable),
+    .net_valid      (u_regs.net_valid),
+    .net_write      (u_regs.net_write),
+    .net_addr       (u_regs.net_addr),
+    .net_wdata      (u_regs.net_wdata),
+    .net_ready      (u_regs.net_ready),
+    .net_started    (u_regs.net_started),
+    .apb_cmd_request(u_regs.apb_cmd_request),
+    .apb_cmd_grant  (u_regs.apb_cmd_grant),
+    .net_cmd_request(u_regs.net_cmd_request),
+    .net_cmd_grant  (u_regs.net_cmd_grant),
+    .apb_commit     (u_regs.apb_commit),
+    .net_commit     (u_regs.net_commit),
+    .apb_diag_read  (u_regs.apb_diag_read),
+    .net_diag_read  (u_regs.net_diag_read),
+    .net_diag_waited(u_regs.net_diag_waited)
 );
