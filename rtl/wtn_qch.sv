@@ -253,7 +253,9 @@ module wtn_qch
   assign qch.deny_end = (state == Q_DENY_END) && !deny_sync;
   assign qch.timeout = ((state == Q_REQUEST) && !accepted && !deny_sync && !timed_out && timer_expired)
       || ((state == Q_RELEASE) && !accept_sync_n && !exit_timed_out && timer_expired);
-  assign qch.watchdog = owned && !qreq_n_reg && !watchdog_fired && (elapsed == qch.predict);
+  // an ate session has no prediction (PREDICT 0) and no session watchdog
+  assign qch.watchdog = owned && !qreq_n_reg && !watchdog_fired && (qch.predict != '0)
+      && (elapsed == qch.predict);
   assign qch.released = (state == Q_RELEASE) && accept_sync_n;
 
   assign qch.ready = (state == Q_RUN) && accept_sync_n && !deny_sync;

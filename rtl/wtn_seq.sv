@@ -22,6 +22,7 @@ module wtn_seq
   localparam logic [STEP_W-1:0] ENTER_LAST_STEP = STEP_W'(K_ENTER - SYNC_STAGES - 2);
   localparam logic [STEP_W-1:0] BOUNDARY_LAST_STEP = STEP_W'(K_SLICE - 1);
   localparam logic [STEP_W-1:0] CAPTURE_START_STEP = STEP_W'(SE_SETTLE);
+  localparam int unsigned INTERVAL_BITS = $clog2(INTERVAL_PATS);
 
   typedef enum logic [3:0] {
     SEQ_IDLE,
@@ -33,35 +34,25 @@ module wtn_seq
     SEQ_CAPTURE,
     SEQ_BOUNDARY,
     SEQ_EXIT,
-    SEQ_RELEASE
+    SEQ_RELEASE,
+    SEQ_ATE
   } seq_state_e;
 
-  typedef enum logic [1:0] {
-    CMD_WAIT,
-    CMD_CHECK,
-    CMD_ANSWER
-  } cmd_phase_e;
-
-  typedef enum logic [2:0] {
-    ACT_NONE,
-    ACT_RUN,
-    ACT_CFG_ERROR,
-    ACT_ABORT,
-    ACT_CLEAR
-  } cmd_action_e;
-
-  // command handshake
-  cmd_phase_e cmd_phase;
-  cmd_action_e cmd_action;
-  logic cmd_refused;
+  // command decisions
+  logic run_accept;
+  logic diag_accept;
+  logic session_accept;
+  logic cfg_error;
+  logic abort_now;
+  logic clear_now;
   logic run_single;
-  logic run_single_now;
   logic [SLICE_W-1:0] run_first;
-  logic check_start;
-  logic check_done;
-  logic check_ok;
   logic [COUNT_W-1:0] check_predict;
   logic [SLICES_W-1:0] check_slices;
+  logic ate_accept;
+  logic ate_refuse;
+  logic ate_k_small;
+  logic ate_stop_request;
 
   // session registers
   seq_state_e state;
@@ -76,6 +67,8 @@ module wtn_seq
   logic [COUNT_W-1:0] cycles;
   logic [MAX_SLICES-1:0] fail_map;
   logic keyon_session;
+  logic diag_session;
+  logic ate_session;
   logic completed;
   logic stop_pending;
   logic abort_pending;
@@ -98,15 +91,31 @@ module wtn_seq
   logic unload_pulse;
   logic pattern_last_pulse;
   logic interval_last_pulse;
+  logic interval_unload_pulse;
   logic slice_last_pulse;
 
+  // ate session
+  logic ate_active;
+  logic ate_start;
+  logic ate_stop;
+  logic ate_watchdog;
+  logic ate_natural;
+  logic ate_switching;
+  logic ate_x0;
+  logic ate_se_next;
+  logic ate_capture;
+  logic ate_sel_tst;
+  logic ate_end;
+  logic ate_finished;
+
   // per-cycle decisions
-  logic abort_now;
+  logic abort_request;
   logic pre_exit;
   logic owned;
   logic record_good;
   logic natural_end;
   logic load_exit;
+  logic interval_stop;
   logic x0_now;
   logic slice_load;
   logic shift_now;
@@ -120,100 +129,95 @@ module wtn_seq
   logic err_free;
   logic fail_now;
   logic stop_now;
+  logic session_done;
+  logic busy_falls;
   logic [COUNT_W-1:0] end_predict;
   logic [COUNT_W-1:0] stop_predict;
 
-  wtn_seq_predict u_predict (
+  wtn_seq_cmd u_cmd (
       .clk(clk),
       .rst(rst),
-      .start(check_start),
-      .single_slice(run_single_now),
+      .cmd_valid(ctrl.cmd_valid),
+      .cmd(ctrl.cmd),
+      .cmd_done(ctrl.cmd_done),
+      .cmd_refused(ctrl.cmd_refused),
       .session(ctrl.cfg.session),
       .capture(ctrl.cfg.capture),
       .qch_cfg(ctrl.cfg.qch),
       .qtimeout(ctrl.cfg.qtimeout),
       .otp(ctrl.cfg.otp),
       .diag_enable(ctrl.cfg.diag_enable),
-      .done(check_done),
-      .cfg_ok(check_ok),
-      .predict(check_predict),
-      .slices(check_slices)
+      .ate_request(ctrl.ate_request),
+      .ate_cfg(ctrl.ate_cfg),
+      .busy(busy),
+      .ready(qch.ready),
+      .lockout(qch.lockout),
+      .otp_open(gold.otp_open),
+      .diag_pending(diag.pending),
+      .diag_request(diag.request),
+      .diag_slice(diag.slice),
+      .run_accept(run_accept),
+      .diag_accept(diag_accept),
+      .cfg_error(cfg_error),
+      .abort_now(abort_now),
+      .clear_now(clear_now),
+      .single_slice(run_single),
+      .first_slice(run_first),
+      .run_predict(check_predict),
+      .run_slices(check_slices),
+      .ate_accept(ate_accept),
+      .ate_refuse(ate_refuse),
+      .ate_k_small(ate_k_small),
+      .ate_stop(ate_stop_request)
   );
 
-  // command decode
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      cmd_phase   <= CMD_WAIT;
-      cmd_action  <= ACT_NONE;
-      cmd_refused <= 1'b0;
-      run_single  <= 1'b0;
-      run_first   <= '0;
-    end else begin
-      unique case (cmd_phase)
-        CMD_WAIT: begin
-          if (ctrl.cmd_valid) begin
-            cmd_phase   <= CMD_ANSWER;
-            cmd_action  <= ACT_NONE;
-            cmd_refused <= 1'b1;
-            unique case (ctrl.cmd.op)
-              CMD_ABORT: begin
-                cmd_action  <= ACT_ABORT;
-                cmd_refused <= 1'b0;
-              end
-              CMD_CLEAR: begin
-                if (!busy && !qch.lockout) begin
-                  cmd_action  <= ACT_CLEAR;
-                  cmd_refused <= 1'b0;
-                end
-              end
-              CMD_RUN, CMD_RUN_SLICE: begin
-                if (!busy && qch.ready && !gold.otp_open) begin
-                  cmd_phase  <= CMD_CHECK;
-                  run_single <= run_single_now;
-                  run_first  <= run_single_now ? ctrl.cmd.slice : '0;
-                end
-              end
-              default: ;
-            endcase
-          end
-        end
+  wtn_seq_ate u_ate (
+      .clk(clk),
+      .rst(rst),
+      .capture(ctrl.cfg.capture),
+      .request_cfg(ctrl.ate_cfg),
+      .accept(ate_accept),
+      .refuse(ate_refuse),
+      .k_small(ate_k_small),
+      .stop_request(ate_stop_request),
+      .jtag_reset(ctrl.jtag_reset),
+      .session(ate_active),
+      .start(ate_start),
+      .end_request(abort_request || abort_trigger),
+      .end_go(abort_go || ate_natural),
+      .session_end(ate_end),
+      .dom_se(scan_enable),
+      .stop_now(ate_stop),
+      .watchdog(ate_watchdog),
+      .natural(ate_natural),
+      .switching(ate_switching),
+      .x0(ate_x0),
+      .se_next(ate_se_next),
+      .capture_start(ate_capture),
+      .comp_status(ctrl.comp_status),
+      .sel_tst(ate_sel_tst),
+      .on_tst(occ.ate_on_tst),
+      .on_sys(occ.on_sys),
+      .ate(ate)
+  );
 
-        CMD_CHECK: begin
-          if (check_done) begin
-            cmd_phase   <= CMD_ANSWER;
-            cmd_action  <= check_ok ? ACT_RUN : ACT_CFG_ERROR;
-            cmd_refused <= !check_ok;
-          end
-        end
-
-        CMD_ANSWER: begin
-          cmd_phase   <= CMD_WAIT;
-          cmd_action  <= ACT_NONE;
-          cmd_refused <= 1'b0;
-        end
-
-        default: cmd_phase <= CMD_WAIT;
-      endcase
-    end
-  end
-
-  assign run_single_now = (ctrl.cmd.op == CMD_RUN_SLICE) || (ctrl.cfg.session.mode != MODE_KEYON);
-  assign check_start = (cmd_phase == CMD_WAIT) && ctrl.cmd_valid
-      && ((ctrl.cmd.op == CMD_RUN) || (ctrl.cmd.op == CMD_RUN_SLICE))
-      && !busy && qch.ready && !gold.otp_open;
-
-  assign ctrl.cmd_done = cmd_phase == CMD_ANSWER;
-  assign ctrl.cmd_refused = (cmd_phase == CMD_ANSWER) && cmd_refused;
+  assign session_accept = run_accept || diag_accept;
+  assign ate_active = ate_session && busy;
+  assign ate_start = ate_session && (state == SEQ_ENTER);
+  assign ate_finished = ate_session && ate_natural;
 
   // phase decisions
-  assign abort_now = (cmd_phase == CMD_ANSWER) && (cmd_action == ACT_ABORT);
+  assign abort_request = abort_now || ate_stop;
   assign pre_exit = (state == SEQ_ENTER) || (state == SEQ_LOAD) || (state == SEQ_SHIFT)
-      || (state == SEQ_CAPTURE) || (state == SEQ_BOUNDARY);
+      || (state == SEQ_CAPTURE) || (state == SEQ_BOUNDARY) || (state == SEQ_ATE);
   assign owned = pre_exit || (state == SEQ_EXIT);
   assign record_good = gold.rec_ready && !gold.rec_error;
   assign natural_end = (state == SEQ_LOAD) && (remaining == '0);
   assign load_exit = (state == SEQ_LOAD) && ((remaining == '0) || stop_pending || !record_good);
-  assign x0_now = (pre_exit && abort_go) || load_exit;
+  // a diagnostic session stops where an interval record it needs is late or bad
+  assign interval_stop = diag_session && interval_last_pulse && pre_exit && !abort_go
+      && (!gold.int_ready || gold.int_error);
+  assign x0_now = ate_session ? ate_x0 : ((pre_exit && abort_go) || load_exit || interval_stop);
   assign otp_stop = load_exit && !natural_end && !stop_pending && !abort_go;
   assign slice_load = (state == SEQ_LOAD) && !x0_now;
   assign shift_now = slice_load || ((state == SEQ_SHIFT) && !x0_now);
@@ -226,15 +230,21 @@ module wtn_seq
   // the first error after a clear is kept, and a record that fails during a
   // session is reported at once although the session stops at the boundary
   assign err_free = (err.code == ERR_NONE);
-  assign otp_error_now = gold.err_now && busy && (state != SEQ_FETCH) && (state != SEQ_IDLE);
-  assign fetch_failed = (state == SEQ_FETCH) && ((gold.rec_ready && gold.rec_error) || gold.err_now);
-  assign end_unowned = (abort_now && ((state == SEQ_FETCH) || ((state == SEQ_QUIESCE) && qch.deny_wait)))
-      || (!abort_now && fetch_failed)
+  // an interval record of a diagnostic session can fail while its seed record is fetched
+  assign otp_error_now = gold.err_now && busy && (state != SEQ_IDLE)
+      && ((state != SEQ_FETCH) || diag_session);
+  assign fetch_failed = (state == SEQ_FETCH)
+      && ((gold.rec_ready && gold.rec_error) || (gold.err_now && !diag_session));
+  assign end_unowned = (abort_request && ((state == SEQ_FETCH) || ((state == SEQ_QUIESCE) && qch.deny_wait)))
+      || (!abort_request && fetch_failed)
       || ((state == SEQ_QUIESCE) && qch.deny_end);
   assign fail_now = misr.final_done && misr.final_fail && busy;
   assign stop_now = fail_now && ctrl.cfg.session.stop_on_fail && pre_exit && !x0_now;
   assign end_predict = cycles + COUNT_W'(K_EXIT_FIXED + 1) + COUNT_W'(ctrl.cfg.qch.reset_hold);
   assign stop_predict = cycles + COUNT_W'(K_EXIT_FIXED + 2) + COUNT_W'(ctrl.cfg.qch.reset_hold);
+  assign session_done = end_unowned || (((state == SEQ_QUIESCE) || (state == SEQ_EXIT)) && qch.finish);
+  assign busy_falls = end_unowned || ((state == SEQ_RELEASE) && qch.released);
+  assign ate_end = ate_session && session_done;
 
   // session state and counters
   always_ff @(posedge clk) begin
@@ -249,6 +259,8 @@ module wtn_seq
       train_steps <= '0;
       window_last_step <= '0;
       keyon_session <= 1'b0;
+      diag_session <= 1'b0;
+      ate_session <= 1'b0;
       completed <= 1'b0;
       stop_pending <= 1'b0;
       abort_pending <= 1'b0;
@@ -261,14 +273,25 @@ module wtn_seq
 
       unique case (state)
         SEQ_IDLE: begin
-          if ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_RUN)) begin
+          if (session_accept) begin
             state <= SEQ_FETCH;
             next_slice <= run_first;
             slice_index <= run_first;
             remaining <= check_slices;
             keyon_session <= !run_single;
+            diag_session <= diag_accept;
+            ate_session <= 1'b0;
             train_steps <= STEP_W'(train_length(ctrl.cfg.capture));
             window_last_step <= STEP_W'(capture_window(ctrl.cfg.capture)) - STEP_W'(1);
+            completed <= 1'b0;
+            stop_pending <= 1'b0;
+            abort_go <= 1'b0;
+          end else if (ate_accept) begin
+            state <= SEQ_QUIESCE;
+            remaining <= '0;
+            keyon_session <= 1'b0;
+            diag_session <= 1'b0;
+            ate_session <= 1'b1;
             completed <= 1'b0;
             stop_pending <= 1'b0;
             abort_go <= 1'b0;
@@ -278,7 +301,7 @@ module wtn_seq
         SEQ_FETCH: begin
           if (end_unowned) begin
             state <= SEQ_IDLE;
-          end else if (record_good) begin
+          end else if (qch.request) begin
             state <= SEQ_QUIESCE;
           end
         end
@@ -299,6 +322,8 @@ module wtn_seq
           if (x0_now) begin
             state <= SEQ_EXIT;
             step  <= '0;
+          end else if (ate_session) begin
+            state <= SEQ_ATE;
           end else if (step == ENTER_LAST_STEP) begin
             state <= SEQ_LOAD;
           end
@@ -355,6 +380,13 @@ module wtn_seq
           end
         end
 
+        SEQ_ATE: begin
+          if (x0_now) begin
+            state <= SEQ_EXIT;
+            step  <= '0;
+          end
+        end
+
         SEQ_EXIT: begin
           if (step == '0) func_on <= 1'b1;
           if (qch.finish) state <= SEQ_RELEASE;
@@ -368,9 +400,11 @@ module wtn_seq
       endcase
 
       // abort: taken two edges after the write, or on the qactive level
-      if (abort_now && (pre_exit || ((state == SEQ_QUIESCE) && qch.enter))) abort_pending <= 1'b1;
+      if (abort_request && (pre_exit || ((state == SEQ_QUIESCE) && qch.enter))) begin
+        abort_pending <= 1'b1;
+      end
       if (qch.watchdog && pre_exit) abort_pending <= 1'b1;
-      if (abort_trigger && pre_exit && !x0_now) abort_go <= 1'b1;
+      if (abort_trigger && pre_exit && !x0_now && !ate_finished) abort_go <= 1'b1;
       if (stop_now) stop_pending <= 1'b1;
 
       // scan enable follows the cycle's phase
@@ -379,6 +413,7 @@ module wtn_seq
         unique case (state)
           SEQ_ENTER, SEQ_LOAD, SEQ_SHIFT, SEQ_BOUNDARY: scan_enable <= 1'b1;
           SEQ_CAPTURE: scan_enable <= step >= (CAPTURE_START_STEP + train_steps);
+          SEQ_ATE: scan_enable <= ate_se_next;
           default: scan_enable <= 1'b0;
         endcase
       end
@@ -392,15 +427,16 @@ module wtn_seq
       unload_pulse <= 1'b0;
       pattern_last_pulse <= 1'b0;
       interval_last_pulse <= 1'b0;
+      interval_unload_pulse <= 1'b0;
       slice_last_pulse <= 1'b0;
     end else begin
       shift_pulse <= shift_now;
       unload_pulse <= shift_now && (window != '0) && (state != SEQ_LOAD);
       pattern_last_pulse <= shift_now && last_shift && (window != '0) && (state != SEQ_LOAD);
       interval_last_pulse <= shift_now && last_shift && (window != '0) && (state != SEQ_LOAD)
-          && (window[$clog2(
-          INTERVAL_PATS
-      )-1:0] == '0);
+          && (window[INTERVAL_BITS-1:0] == '0);
+      interval_unload_pulse <= shift_now && (window != '0) && (state != SEQ_LOAD)
+          && (window[INTERVAL_BITS-1:0] == '0);
       slice_last_pulse <= shift_now && last_shift && (state == SEQ_SHIFT)
           && (window == ctrl.cfg.session.pats);
     end
@@ -421,7 +457,7 @@ module wtn_seq
       fail_map <= '0;
     end else begin
       // commands
-      if ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_RUN)) begin
+      if (run_accept || ate_accept) begin
         busy <= 1'b1;
         done <= 1'b0;
         pass <= 1'b0;
@@ -429,11 +465,20 @@ module wtn_seq
         aborted <= 1'b0;
         wake_seen <= 1'b0;
         err <= '{slice: '0, code: ERR_NONE};
-        predict <= check_predict;
+        predict <= ate_accept ? '0 : check_predict;
         cycles <= '0;
         fail_map <= '0;
       end
-      if ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_CLEAR)) begin
+      // the rerun keeps the results of the session that failed
+      if (diag_accept) begin
+        busy <= 1'b1;
+        done <= 1'b0;
+        aborted <= 1'b0;
+        wake_seen <= 1'b0;
+        predict <= check_predict;
+        cycles <= '0;
+      end
+      if (clear_now) begin
         done <= 1'b0;
         pass <= 1'b0;
         fail <= 1'b0;
@@ -444,20 +489,18 @@ module wtn_seq
         cycles <= '0;
         fail_map <= '0;
       end
-      if ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_CFG_ERROR)) begin
-        if (err_free) err <= '{slice: '0, code: ERR_CFG};
-      end
+      if (cfg_error && err_free) err <= '{slice: '0, code: ERR_CFG};
 
-      // abort before the domain is owned
-      if (abort_now && (state == SEQ_QUIESCE) && !qch.enter && !qch.deny_wait) begin
+      // abort before the domain is owned, where an ate session keeps PREDICT at 0
+      if (abort_request && (state == SEQ_QUIESCE) && !qch.enter && !qch.deny_wait) begin
         aborted <= 1'b1;
-        predict <= COUNT_W'(SYNC_STAGES);
+        if (!ate_session) predict <= COUNT_W'(SYNC_STAGES);
       end
 
       // quiesce outcomes
       if ((state == SEQ_QUIESCE) && qch.timeout) begin
         if (err_free) err <= '{slice: '0, code: ERR_QTIMEOUT};
-        predict <= COUNT_W'(SYNC_STAGES);
+        if (!ate_session) predict <= COUNT_W'(SYNC_STAGES);
       end
       if ((state == SEQ_QUIESCE) && qch.denied) begin
         if (err_free) err <= '{slice: '0, code: ERR_DENIED};
@@ -465,7 +508,7 @@ module wtn_seq
       if ((state == SEQ_QUIESCE) && (qch.enter || qch.finish)) begin
         cycles <= COUNT_W'(SYNC_STAGES);
       end
-      if (fetch_failed && !abort_now) begin
+      if (fetch_failed && !abort_request) begin
         if (err_free) err <= '{slice: next_slice, code: ERR_OTP};
       end
       if (end_unowned) begin
@@ -473,27 +516,33 @@ module wtn_seq
         done <= 1'b1;
         predict <= '0;
         cycles <= '0;
-        if (abort_now) aborted <= 1'b1;
+        if (abort_request) aborted <= 1'b1;
       end
 
       // owned session
       if (owned) cycles <= cycles + COUNT_W'(1);
-      if (abort_trigger && pre_exit) aborted <= 1'b1;
+      if (abort_trigger && pre_exit && !ate_finished) aborted <= 1'b1;
       if (!ctrl.cfg.qch.wake_abort && qch.wake && owned) wake_seen <= 1'b1;
       if (fail_now) begin
         fail <= 1'b1;
         fail_map[slice_index] <= 1'b1;
       end
       if (stop_now) predict <= stop_predict;
-      if (x0_now && !natural_end) predict <= end_predict;
+      if (x0_now && !natural_end && !ate_session) predict <= end_predict;
       if (otp_error_now && err_free) err <= '{slice: gold.err_slice, code: ERR_OTP};
       if (otp_stop && err_free) err <= '{slice: next_slice, code: ERR_OTP};
+      if (interval_stop && err_free) err <= '{slice: slice_index, code: ERR_OTP};
       if (qch.watchdog && err_free) err <= '{slice: slice_index, code: ERR_WATCHDOG};
+      if (ate_watchdog && err_free) err <= '{slice: '0, code: ERR_WATCHDOG};
       if ((state == SEQ_EXIT) && qch.finish) begin
         done <= 1'b1;
-        pass <= completed && !aborted && !fail && !fail_now && (err.code == ERR_NONE)
-            && !qch.watchdog;
+        if (!diag_session) begin
+          pass <= completed && !aborted && !fail && !fail_now && (err.code == ERR_NONE)
+              && !qch.watchdog;
+        end
       end
+      // every ate end but the framer's own is an abort
+      if (ate_end && !ate_finished) aborted <= 1'b1;
       if ((state == SEQ_RELEASE) && qch.timeout && err_free)
         err <= '{slice: slice_index, code: ERR_QTIMEOUT};
       if ((state == SEQ_RELEASE) && qch.released) busy <= 1'b0;
@@ -502,15 +551,16 @@ module wtn_seq
 
   // events
   always_comb begin
-    ctrl.ev_done = end_unowned || (((state == SEQ_QUIESCE) || (state == SEQ_EXIT)) && qch.finish);
-    ctrl.ev_err = ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_CFG_ERROR))
+    ctrl.ev_done = session_done;
+    ctrl.ev_err = cfg_error
         || (((state == SEQ_QUIESCE) || (state == SEQ_RELEASE)) && qch.timeout)
         || ((state == SEQ_QUIESCE) && qch.denied)
-        || (fetch_failed && !abort_now) || otp_error_now || otp_stop || qch.watchdog;
+        || (fetch_failed && !abort_request) || otp_error_now || otp_stop || interval_stop
+        || qch.watchdog || ate_watchdog;
     ctrl.ev_fault_inf = (((state == SEQ_QUIESCE) || (state == SEQ_RELEASE)) && qch.timeout)
-        || qch.watchdog
+        || qch.watchdog || ate_watchdog
         || (keyon_session && (((state == SEQ_QUIESCE) && qch.denied)
-        || (fetch_failed && !abort_now) || otp_stop));
+        || (fetch_failed && !abort_request) || otp_stop));
     ctrl.ev_fault_det = fail_now;
   end
 
@@ -521,13 +571,13 @@ module wtn_seq
     ctrl.status.pass = pass;
     ctrl.status.fail = fail;
     ctrl.status.aborted = aborted;
-    ctrl.status.diag_pending = 1'b0;
+    ctrl.status.diag_pending = diag.pending;
     ctrl.status.ready = qch.ready && !busy && !gold.otp_open;
     ctrl.status.otp_open = gold.otp_open;
     ctrl.status.slice = slice_index;
     ctrl.status.wake_seen = wake_seen;
-    ctrl.status.diag_session = 1'b0;
-    ctrl.status.ate = 1'b0;
+    ctrl.status.diag_session = diag_session;
+    ctrl.status.ate = ate_session;
     unique case (state)
       SEQ_IDLE: ctrl.status.phase = qch.lockout ? PHASE_LOCKOUT : PHASE_IDLE;
       SEQ_FETCH: ctrl.status.phase = PHASE_FETCH;
@@ -538,6 +588,7 @@ module wtn_seq
       SEQ_BOUNDARY: ctrl.status.phase = PHASE_SLICE_END;
       SEQ_EXIT: ctrl.status.phase = PHASE_EXIT;
       SEQ_RELEASE: ctrl.status.phase = PHASE_RELEASE;
+      SEQ_ATE: ctrl.status.phase = ate_switching ? PHASE_ENTER : PHASE_ATE;
       default: ctrl.status.phase = PHASE_IDLE;
     endcase
   end
@@ -546,18 +597,20 @@ module wtn_seq
   assign ctrl.predict = predict;
   assign ctrl.cycles = cycles;
   assign ctrl.fail_map = fail_map;
+  assign ctrl.ate_ended = ate_end || ate_refuse;
 
   // record sets
-  assign gold.fetch = ((cmd_phase == CMD_ANSWER) && (cmd_action == ACT_RUN))
-      || (slice_load && (remaining > SLICES_W'(1)));
+  assign gold.fetch = session_accept || (slice_load && (remaining > SLICES_W'(1)));
   assign gold.fetch_slice = (state == SEQ_IDLE) ? run_first : next_slice + SLICE_W'(1);
   assign gold.consume = slice_load;
   assign gold.cancel = end_unowned || (x0_now && !natural_end)
       || ((state == SEQ_QUIESCE) && qch.finish);
-  assign gold.int_start = 1'b0;
-  assign gold.int_slice = '0;
-  assign gold.int_count = '0;
-  assign gold.int_consume = 1'b0;
+
+  // interval records, one per 16 patterns, consumed after each compare
+  assign gold.int_start = diag_accept;
+  assign gold.int_slice = run_first;
+  assign gold.int_count = (INTERVAL_W + 1)'(ctrl.cfg.session.pats >> INTERVAL_BITS);
+  assign gold.int_consume = diag_session && busy && misr.interval_done;
 
   // slice load
   assign prpg.load = slice_load;
@@ -569,55 +622,43 @@ module wtn_seq
   assign misr.pattern_last = pattern_last_pulse && !x0_now;
   assign misr.interval_last = interval_last_pulse && !x0_now;
   assign misr.slice_last = slice_last_pulse && !x0_now;
-  assign misr.interval_compare = 1'b0;
-  assign misr.interval_sig = '0;
+  assign misr.interval_unload = interval_unload_pulse && !x0_now;
+  assign misr.interval_compare = diag_session && busy;
+  assign misr.interval_sig = gold.int_sig;
   assign xctl.mask_load = slice_load;
   assign xctl.mask = gold.rec_mask;
 
   // clock controller
   assign occ.func = func_on && !qch.enter;
   assign occ.shift = shift_now;
-  assign occ.capture = capture_now;
+  assign occ.capture = capture_now || (ate_capture && !x0_now);
   assign occ.stop = x0_now || ((state == SEQ_EXIT) && !func_on);
-  assign occ.ate_sel_tst = 1'b0;
+  assign occ.ate_sel_tst = ate_sel_tst;
 
-  // q-channel
-  assign qch.request = (state == SEQ_FETCH) && record_good && !end_unowned;
-  assign qch.cancel = abort_now && (state == SEQ_QUIESCE) && !qch.enter;
+  // q-channel, held back in a diagnostic session until its first interval records are in
+  assign qch.request = ((state == SEQ_FETCH) && record_good && !end_unowned
+      && (!diag_session || gold.int_primed)) || ate_accept;
+  assign qch.cancel = abort_request && (state == SEQ_QUIESCE) && !qch.enter;
   assign qch.exit = x0_now;
   assign qch.predict = predict;
 
   assign dom_se = scan_enable;
 
-  // ate and diagnostic sessions: placeholders until they are built
-  always_comb begin
-    ctrl.comp_status = '0;
-    ctrl.comp_status.k_min = ate_k_min(ctrl.cfg.capture);
-  end
-  assign ctrl.ate_ended = 1'b0;
-  assign ate.cfg = '0;
-  assign ate.entered = 1'b0;
-  assign ate.ended = 1'b0;
-  assign ate.capture_ack = 1'b0;
-  assign ate.scan_select = 1'b0;
-  assign diag.slice_fail = 1'b0;
-  assign diag.fail_slice = '0;
-  assign diag.released = 1'b0;
-  assign diag.clear = 1'b0;
-  assign diag.session_start = 1'b0;
-  assign diag.session_end = 1'b0;
-  assign diag.session_complete = 1'b0;
-  assign diag.session_invalid = 1'b0;
-  assign misr.interval_unload = 1'b0;
+  // diagnosis
+  assign diag.slice_fail = fail_now && ctrl.cfg.diag_enable && !diag_session && !ate_session;
+  assign diag.fail_slice = slice_index;
+  assign diag.released = busy && busy_falls;
+  assign diag.clear = clear_now || run_accept || ate_accept;
+  assign diag.session_start = diag_accept;
+  assign diag.session_end = diag_session && session_done;
+  // an abort taken at the undisturbed x0 still makes the rerun invalid
+  assign diag.session_complete = diag_session && session_done && completed && !aborted;
+  assign diag.session_invalid = diag_session && session_done && !(completed && !aborted);
 
-  // inputs read only by the diagnostic and ate sessions, which are not built yet
+  // inputs the sequencer does not need
   /* verilator lint_off UNUSEDSIGNAL */
   logic hooks_unused;
-  assign hooks_unused = ^{gold.rec_slice, gold.busy, gold.int_ready,
-      gold.int_error, gold.int_sig, gold.int_primed, ctrl.ate_request, ctrl.ate_cfg, ctrl.jtag_reset,
-      ate.running, ate.capture_req, ate.done, ate.overrun, ate.tst_reset, diag.request, diag.slice,
-      diag.pending, occ.on_sys, misr.interval_done, misr.interval_fail, occ.ate_on_tst,
-      occ.train_busy};
+  assign hooks_unused = ^{gold.rec_slice, gold.busy, misr.interval_fail, occ.train_busy};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

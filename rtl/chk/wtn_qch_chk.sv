@@ -14,7 +14,8 @@ module wtn_qch_chk
     input logic watchdog,
     input logic released,
     input logic ready,
-    input logic release_controls
+    input logic release_controls,
+    input logic [COUNT_W-1:0] predict
 );
 
   logic controls_released;
@@ -52,6 +53,9 @@ module wtn_qch_chk
 
   assert property (@(posedge clk) disable iff (rst) watchdog |-> !qreq_n);
 
+  // an ate session has PREDICT 0 and no session watchdog
+  assert property (@(posedge clk) disable iff (rst) watchdog |-> (predict != '0));
+
   // the domain leaves reset only after the test controls are released
   assert property (@(posedge clk) disable iff (rst) $rose(dom_rst_n) |-> controls_released);
 
@@ -74,5 +78,6 @@ bind wtn_qch wtn_qch_chk u_qch_chk (
     .watchdog(qch.watchdog),
     .released(qch.released),
     .ready(qch.ready),
-    .release_controls(xctl.release_controls)
+    .release_controls(xctl.release_controls),
+    .predict(qch.predict)
 );

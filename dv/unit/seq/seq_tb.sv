@@ -29,6 +29,8 @@ module seq_tb;
   wtn_qch_if qch_if ();
   wtn_xctl_if xctl_if ();
   wtn_mask_if mask_if ();
+  wtn_ate_if ate_if ();
+  wtn_diag_if diag_if ();
 
   wtn_seq u_seq (
       .clk(clk),
@@ -40,6 +42,8 @@ module seq_tb;
       .occ(occ_if),
       .qch(qch_if),
       .xctl(xctl_if),
+      .ate(ate_if),
+      .diag(diag_if),
       .dom_se(dom_se)
   );
 
@@ -150,8 +154,31 @@ module seq_tb;
     logic interval_compare;
     logic diag_pending;
     logic diag_session;
-    logic ev_diag;
-    diag_t diag;
+    logic slice_fail;
+    logic [SLICE_W-1:0] fail_slice;
+    logic released;
+    logic diag_clear;
+    logic diag_start;
+    logic diag_end;
+    logic diag_complete;
+    logic diag_invalid;
+    logic interval_unload;
+    logic interval_done;
+    logic interval_fail;
+    logic ate_status;
+    logic sel_tst;
+    logic on_sys;
+    logic on_tst;
+    logic entered;
+    logic scan_select;
+    logic capture_req;
+    logic capture_ack;
+    logic ate_done;
+    logic ate_overrun;
+    logic ate_ended;
+    logic ctrl_ate_ended;
+    logic ate_request;
+    comp_status_t comp_status;
   } trace_t;
 
   trace_t trace[$];
@@ -185,6 +212,9 @@ module seq_tb;
   int unsigned stream_ready_at[$];
   int unsigned stream_latency;
   int plan_fail_interval;
+  int plan_late_interval;
+  int plan_bad_interval;
+  int unsigned stream_primed_at;
 
   function automatic logic [LFSR_WIDTH-1:0] interval_value(input int slice, input int unsigned k);
     return golden_of[slice] ^ (64'h9E37_79B9_7F4A_7C15 * 64'(k + 1));
@@ -282,8 +312,31 @@ module seq_tb;
     entry.interval_compare = misr_if.interval_compare;
     entry.diag_pending = ctrl_if.status.diag_pending;
     entry.diag_session = ctrl_if.status.diag_session;
-    entry.ev_diag = ctrl_if.ev_diag;
-    entry.diag = ctrl_if.diag;
+    entry.slice_fail = diag_if.slice_fail;
+    entry.fail_slice = diag_if.fail_slice;
+    entry.released = diag_if.released;
+    entry.diag_clear = diag_if.clear;
+    entry.diag_start = diag_if.session_start;
+    entry.diag_end = diag_if.session_end;
+    entry.diag_complete = diag_if.session_complete;
+    entry.diag_invalid = diag_if.session_invalid;
+    entry.interval_unload = misr_if.interval_unload;
+    entry.interval_done = misr_if.interval_done;
+    entry.interval_fail = misr_if.interval_fail;
+    entry.ate_status = ctrl_if.status.ate;
+    entry.sel_tst = occ_if.ate_sel_tst;
+    entry.on_sys = occ_if.on_sys;
+    entry.on_tst = occ_if.ate_on_tst;
+    entry.entered = ate_if.entered;
+    entry.scan_select = ate_if.scan_select;
+    entry.capture_req = ate_if.capture_req;
+    entry.capture_ack = ate_if.capture_ack;
+    entry.ate_done = ate_if.done;
+    entry.ate_overrun = ate_if.overrun;
+    entry.ate_ended = ate_if.ended;
+    entry.ctrl_ate_ended = ctrl_if.ate_ended;
+    entry.ate_request = ctrl_if.ate_request;
+    entry.comp_status = ctrl_if.comp_status;
 
     // slice load against the stub head
     if (prpg_if.load || misr_if.load) begin
@@ -365,11 +418,15 @@ module seq_tb;
     end
     while (stream_active && stream_ready_at.size() < 2 && stream_fetched < stream_total) begin
       stream_last_ready = (n > stream_last_ready ? n : stream_last_ready) + stream_latency;
+      if (int'(stream_fetched) == plan_late_interval) stream_last_ready += 1000000;
       stream_ready_at.push_back(stream_last_ready);
       stream_fetched++;
     end
+    if (gold_if.int_start) stream_primed_at = stream_ready_at[stream_total > 1 ? 1 : 0];
     gold_if.int_ready <= stream_ready_at.size() > 0 && stream_ready_at[0] <= n + 1;
-    gold_if.int_error <= 0;
+    gold_if.int_primed <= stream_active && stream_primed_at <= n + 1;
+    gold_if.int_error <= stream_ready_at.size() > 0 && stream_ready_at[0] <= n + 1
+        && int'(stream_head) == plan_bad_interval;
     gold_if.int_sig   <= interval_value(stream_slice, stream_head);
 
     // interval compare in the misr stub
@@ -443,6 +500,182 @@ module seq_tb;
           qaccept_n = 1;
         end
       end
+    end
+  end
+
+  // diagnosis side: the first failing slice is rerun once its session has been released
+  bit model_pending;
+  bit model_wait_release;
+  bit model_diag_running;
+  bit force_pending;
+  int model_diag_slice;
+  int model_first_fail;
+  int unsigned model_intervals;
+  int unsigned diag_end_count;
+  bit diag_end_complete;
+  bit diag_end_invalid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      model_pending = 0;
+      model_wait_release = 0;
+      model_diag_running = 0;
+      diag_if.request <= 0;
+    end else begin
+      if (diag_if.slice_fail && !model_pending) begin
+        model_pending = 1;
+        model_wait_release = 1;
+        model_diag_slice = diag_if.fail_slice;
+      end
+      if (diag_if.released && model_wait_release) begin
+        model_wait_release = 0;
+        diag_if.request <= 1;
+      end
+      if (diag_if.session_start) begin
+        if (!diag_if.request) error("diagnostic session started without a request");
+        diag_if.request <= 0;
+        model_diag_running = 1;
+        model_first_fail = -1;
+        model_intervals = 0;
+      end
+      if (model_diag_running && misr_if.interval_done) begin
+        if (misr_if.interval_fail && model_first_fail < 0) model_first_fail = model_intervals;
+        model_intervals++;
+      end
+      if (diag_if.session_end) begin
+        if (!model_diag_running) error("session_end without a diagnostic session");
+        if (diag_if.session_complete == diag_if.session_invalid)
+          error("session_end with complete and invalid equal");
+        model_pending = 0;
+        model_diag_running = 0;
+        diag_end_count++;
+        diag_end_complete = diag_if.session_complete;
+        diag_end_invalid = diag_if.session_invalid;
+      end
+    end
+    diag_if.pending <= model_pending || force_pending;
+    diag_if.slice <= SLICE_W'(model_diag_slice);
+  end
+
+  // clock mux: switches after a random number of cycles, or never with mux_hang
+  typedef enum {
+    MUX_SYS,
+    MUX_TO_TST,
+    MUX_TST,
+    MUX_TO_SYS
+  } mux_state_e;
+
+  mux_state_e mux_state;
+  int unsigned mux_count;
+  int unsigned mux_delay_min;
+  int unsigned mux_delay_max;
+  bit mux_hang;
+
+  always @(posedge clk) begin
+    if ((occ_if.shift || occ_if.capture || occ_if.func) && mux_state != MUX_SYS && !rst)
+      error($sformatf("clk_sys request while the mux is in state %s", mux_state.name()));
+    if (rst) begin
+      mux_state = MUX_SYS;
+    end else begin
+      case (mux_state)
+        MUX_SYS: begin
+          if (occ_if.ate_sel_tst) begin
+            mux_state = MUX_TO_TST;
+            mux_count = $urandom_range(mux_delay_min, mux_delay_max);
+          end
+        end
+        MUX_TO_TST: begin
+          if (!occ_if.ate_sel_tst) begin
+            mux_state = MUX_TO_SYS;
+            mux_count = $urandom_range(mux_delay_min, mux_delay_max);
+          end else if (!mux_hang) begin
+            if (mux_count <= 1) mux_state = MUX_TST;
+            else mux_count--;
+          end
+        end
+        MUX_TST: begin
+          if (!occ_if.ate_sel_tst) begin
+            mux_state = MUX_TO_SYS;
+            mux_count = $urandom_range(mux_delay_min, mux_delay_max);
+          end
+        end
+        default: begin
+          if (mux_count <= 1) mux_state = MUX_SYS;
+          else mux_count--;
+        end
+      endcase
+    end
+    occ_if.on_sys <= mux_state == MUX_SYS;
+    occ_if.ate_on_tst <= mux_state == MUX_TST;
+  end
+
+  // framer: start code after entered, PATTERNS periods of shifts each closed by a
+  // capture request, then the final unload and done; overrun without an ack in time
+  typedef enum {
+    FRAMER_IDLE,
+    FRAMER_ARM,
+    FRAMER_SHIFT,
+    FRAMER_WAIT_ACK,
+    FRAMER_HOLD
+  } framer_state_e;
+
+  framer_state_e framer_state;
+  int unsigned framer_count;
+  int unsigned framer_period;
+  int unsigned framer_shift_min;
+  int unsigned framer_shift_max;
+  int unsigned framer_ack_limit;
+  int unsigned framer_start_delay;
+
+  always @(posedge clk) begin
+    ate_if.capture_req <= 0;
+    ate_if.done <= 0;
+    ate_if.overrun <= 0;
+    if (ate_if.capture_ack && framer_state != FRAMER_WAIT_ACK && !rst)
+      error("capture_ack without a capture request");
+    if (rst || ate_if.ended || ate_if.tst_reset) begin
+      framer_state = FRAMER_IDLE;
+      ate_if.running <= 0;
+    end else begin
+      case (framer_state)
+        FRAMER_IDLE: begin
+          if (ate_if.entered) begin
+            framer_state = FRAMER_ARM;
+            framer_count = framer_start_delay;
+          end
+        end
+        FRAMER_ARM: begin
+          if (framer_count <= 1) begin
+            ate_if.running <= 1;
+            framer_state = FRAMER_SHIFT;
+            framer_period = 0;
+            framer_count = $urandom_range(framer_shift_min, framer_shift_max);
+          end else framer_count--;
+        end
+        FRAMER_SHIFT: begin
+          if (framer_count <= 1) begin
+            if (framer_period == ate_if.cfg.patterns) begin
+              ate_if.done <= 1;
+              framer_state = FRAMER_HOLD;
+            end else begin
+              ate_if.capture_req <= 1;
+              framer_state = FRAMER_WAIT_ACK;
+              framer_count = framer_ack_limit;
+            end
+          end else framer_count--;
+        end
+        FRAMER_WAIT_ACK: begin
+          if (ate_if.capture_ack) begin
+            framer_period++;
+            framer_state = FRAMER_SHIFT;
+            framer_count = $urandom_range(framer_shift_min, framer_shift_max);
+          end else if (framer_count <= 1) begin
+            ate_if.overrun <= 1;
+            framer_state = FRAMER_HOLD;
+          end else framer_count--;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -539,9 +772,12 @@ module seq_tb;
     int otp_slice_position;
     bit expect_start;
     bit diag;
+    int interval_stop;
   } plan_t;
 
   plan_t plan;
+  int check_exit;
+  int check_natural;
 
   function automatic int first_edge_after(input int unsigned from, input int unsigned to,
                                           input int field);
@@ -661,6 +897,15 @@ module seq_tb;
           exit_edge = slice_load[k] + slice_span + 4;
       end
     end
+    // a late or bad interval record k stops at the last shift of pattern 16k+15's unload
+    if (plan.interval_stop >= 0) begin
+      int stop_edge;
+      stop_edge = slice_load[0] + (16 * plan.interval_stop + 16) * (length + window) + length;
+      if (stop_edge < exit_edge) begin
+        exit_edge = stop_edge;
+        otp_stop  = 1;
+      end
+    end
     aborted   = 0;
     abort_rel = plan.abort_edge >= 0 ? plan.abort_edge - origin : -1000;
     if (plan.abort_edge >= 0 && abort_rel >= 2 && abort_rel < exit_edge) begin
@@ -670,6 +915,8 @@ module seq_tb;
       end
     end
     end_edge = exit_edge + 10 + hold;
+    check_exit = exit_edge;
+    check_natural = natural_exit;
     if (verbose)
       $display(
           "session origin %0d exit %0d end %0d (natural %0d) abort %0d: slices %0d P %0d C %0d T %0d RESET_HOLD %0d",
@@ -797,6 +1044,12 @@ module seq_tb;
 
       // scan strobes; the specification takes no unload from the shift at an
       // abort's x0, which its own test checks
+      if (plan.interval_stop >= 0 && otp_stop && r == exit_edge) begin
+        want_unload = 0;
+        want_pattern_last = 0;
+        want_interval_last = 0;
+        want_slice_last = 0;
+      end
       if (aborted && r == exit_edge) begin
         want_unload = strict_abort_unload ? 1'b0 : t.unload;
         want_pattern_last = strict_abort_unload ? 1'b0 : t.pattern_last;
@@ -1775,37 +2028,69 @@ module seq_tb;
   endtask
 
 
-  // a failing slice with CFG_DIAG.ENABLE reruns as a diagnostic session of its own
-  task automatic test_diag(input bit locate);
+  // a failing slice with CFG_DIAG.ENABLE reruns as a diagnostic session of its own;
+  // mode 0 locates the failing interval, 1 finds none, 2 and 3 stop on a late or
+  // bad interval record, 4 aborts the rerun
+  task automatic test_diag(input int mode);
     for (int n = 0; n < 3; n++) begin
       bit refused;
       int failing;
       int unsigned from;
+      int unsigned diag_from;
+      int unsigned run_edge;
       int unsigned intervals;
+      int unsigned length;
       int origin;
       int unsigned consumed;
       int unsigned starts;
+      int unsigned fail_strobes;
+      int unsigned interval_unloads;
+      int unsigned interval_lasts;
+      int unsigned ends_before;
       int diag_end;
+      int stop_k;
       random_config(3, 64, 6);
       ctrl_if.cfg.diag_enable = 1;
       ctrl_if.cfg.session.stop_on_fail = 0;
+      if (mode == 2) ctrl_if.cfg.session.pats = PATS_W'(16 * $urandom_range(3, 4));
       intervals = ctrl_if.cfg.session.pats / INTERVAL_PATS;
+      length = ctrl_if.cfg.session.chain_len;
       for (int s = 0; s < MAX_SLICES; s++) plan_fail[s] = 0;
       plan.otp_slice_position = -1;
       plan.diag = 0;
+      plan.interval_stop = -1;
       wait_ready();
-      from = trace.size();
       if (ctrl_if.cfg.session.mode == MODE_KEYON)
         failing = $urandom_range(ctrl_if.cfg.session.slices - 1);
       else failing = 7;
       plan_fail[failing] = 1;
-      plan_fail_interval = locate ? $urandom_range(intervals - 1) : -1;
+      plan_fail_interval = (mode == 0) ? $urandom_range(intervals - 1) : -1;
+      stop_k = -1;
+      if (mode == 2) stop_k = $urandom_range(2, intervals - 1);
+      if (mode == 3) stop_k = $urandom_range(intervals - 1);
+      plan_late_interval = (mode == 2) ? stop_k : -1;
+      plan_bad_interval = (mode == 3) ? stop_k : -1;
+      from = trace.size();
+      ends_before = diag_end_count;
       run_session(CMD_RUN, 7, -1, refused);
+      diag_from = trace.size();
+      run_edge = plan.run_edge;
       if (refused) begin
         error("RUN refused");
         continue;
       end
       check_session(cycle);
+      if (!trace[run_edge].diag_clear) error("no diag clear at the accepted RUN");
+      fail_strobes = 0;
+      for (int m = from; m < diag_from; m++) begin
+        if (trace[m].slice_fail) begin
+          fail_strobes++;
+          if (trace[m].fail_slice != SLICE_W'(failing))
+            error($sformatf("slice_fail for slice %0d, expected %0d", trace[m].fail_slice, failing));
+          if (!trace[m].ev_fault_det) error("slice_fail without fault_det");
+        end
+      end
+      if (fail_strobes != 1) error($sformatf("%0d slice_fail strobes, expected 1", fail_strobes));
       if (!ctrl_if.status.diag_pending) error("DIAG_PENDING not set after a failing slice");
 
       // only ABORT while the rerun is pending
@@ -1813,11 +2098,21 @@ module seq_tb;
       if (!command_refused) error("RUN accepted while DIAG_PENDING");
       command(CMD_CLEAR, 0);
       if (!command_refused) error("CLEAR accepted while DIAG_PENDING");
+      command(CMD_RUN_SLICE, 3);
+      if (!command_refused) error("RUN_SLICE accepted while DIAG_PENDING");
 
-      // the diagnostic session
-      from = trace.size();
-      while (!ctrl_if.ev_diag && cycle < from + predict_of(1) + 4000) tick();
-      if (!ctrl_if.ev_diag) begin
+      // abort the rerun after its accept
+      if (mode == 4) begin
+        while (qaccept_n && cycle < diag_from + 2000) tick();
+        repeat ($urandom_range(predict_of(1))) tick();
+        if (ctrl_if.status.busy) begin
+          command(CMD_ABORT, 0);
+          plan.abort_edge = command_edge;
+        end
+      end
+
+      while (diag_end_count == ends_before && cycle < diag_from + predict_of(1) + 4000) tick();
+      if (diag_end_count == ends_before) begin
         error("no diagnostic session ended");
         continue;
       end
@@ -1826,56 +2121,678 @@ module seq_tb;
       plan.slices = {failing};
       plan.keyon = 0;
       plan.diag = 1;
-      plan.abort_edge = -1;
-      plan.run_edge = from;
-      origin = first_edge_after(from, trace.size(), 0);
+      if (mode != 4) plan.abort_edge = -1;
+      plan.run_edge = diag_from;
+      plan.interval_stop = stop_k;
+      origin = first_edge_after(diag_from, trace.size(), 0);
       if (verbose)
         $display(
-            "diagnostic session of slice %0d, origin %0d, failing interval %0d",
+            "diagnostic session of slice %0d, origin %0d, failing interval %0d, stop %0d",
             failing,
             origin,
-            plan_fail_interval
+            plan_fail_interval,
+            stop_k
         );
       check_session(cycle);
       plan.diag = 0;
+      plan.interval_stop = -1;
       consumed = 0;
       starts = 0;
-      diag_end = first_edge_after(from, trace.size(), 2);
-      for (int m = from; m < trace.size(); m++) begin
+      fail_strobes = 0;
+      interval_unloads = 0;
+      interval_lasts = 0;
+      diag_end = first_edge_after(diag_from, trace.size(), 2);
+      for (int m = diag_from; m < trace.size(); m++) begin
         if (trace[m].int_consume) consumed++;
+        if (trace[m].slice_fail) fail_strobes++;
+        if (trace[m].interval_unload) interval_unloads++;
+        if (trace[m].interval_last) interval_lasts++;
+        if (trace[m].interval_unload && !trace[m].unload) error("interval_unload without unload");
         if (trace[m].int_start) begin
           starts++;
+          if (!trace[m].diag_start) error("interval stream started without session_start");
           if (origin >= 0 && m >= origin) error("interval stream started after the accept");
         end
-        if (trace[m].slice_last && !trace[m].interval_compare)
+        if (trace[m].interval_last && !trace[m].interval_compare)
           error("interval_compare low in the diagnostic session");
         if (origin >= 0 && m >= origin && m <= diag_end && !trace[m].diag_session)
           error($sformatf("DIAG_SESSION low at %0d", m));
       end
       if (starts != 1) error($sformatf("%0d interval streams started", starts));
-      if (consumed != intervals)
-        error($sformatf("%0d interval records consumed, expected %0d", consumed, intervals));
-      if (locate) begin
-        if (!ctrl_if.diag.valid || ctrl_if.diag.slice != SLICE_W'(failing) ||
-            ctrl_if.diag.interval != INTERVAL_W'(plan_fail_interval) ||
-            ctrl_if.diag.pattern != 10'(16 * plan_fail_interval + 15))
+      if (fail_strobes != 0) error("slice_fail sent by the diagnostic session");
+      // a record stop takes no unload at x0, the last shift of the stopping window
+      if (mode != 4 && interval_unloads != interval_lasts * length + (stop_k >= 0 ? length - 1 : 0))
+        error($sformatf(
+              "%0d interval_unload strobes for %0d interval ends of %0d shifts",
+              interval_unloads,
+              interval_lasts,
+              length
+              ));
+      if (mode <= 1) begin
+        if (!diag_end_complete || diag_end_invalid) error("diagnostic session not complete");
+        if (consumed != intervals)
+          error($sformatf("%0d interval records consumed, expected %0d", consumed, intervals));
+        if (model_first_fail != plan_fail_interval)
           error($sformatf(
-                "DIAG valid %0b slice %0d interval %0d pattern %0d, expected slice %0d interval %0d",
-                ctrl_if.diag.valid,
-                ctrl_if.diag.slice,
-                ctrl_if.diag.interval,
-                ctrl_if.diag.pattern,
-                failing,
-                plan_fail_interval
-                ));
+                "first failing interval %0d, expected %0d", model_first_fail, plan_fail_interval));
+      end else if (mode <= 3) begin
+        if (diag_end_complete || !diag_end_invalid) error("stopped diagnostic session not invalid");
+        if (consumed != stop_k)
+          error($sformatf("%0d interval records consumed, expected %0d", consumed, stop_k));
+        if (ctrl_if.err.code != ERR_OTP || ctrl_if.err.slice != SLICE_W'(failing))
+          error($sformatf("ERR %0d slice %0d after a record stop", ctrl_if.err.code,
+                          ctrl_if.err.slice));
       end else begin
-        if (!ctrl_if.diag.no_fail || ctrl_if.diag.valid) error("DIAG NO_FAIL not reported");
+        if (diag_end_complete != (check_exit == check_natural && !ctrl_if.status.aborted))
+          error($sformatf("session_complete %0b after an abort", diag_end_complete));
       end
-      if (ctrl_if.diag.invalid) error("DIAG INVALID set");
+      for (int m = from; m + 1 < trace.size(); m++)
+      if (trace[m].released != (trace[m].busy && !trace[m+1].busy))
+        error($sformatf("released %0b at %0d", trace[m].released, m));
       for (int m = diag_end + 1; m < trace.size(); m++)
       if (!trace[m].qreq_n && trace[m-1].qreq_n) error("third session started");
       plan_fail[failing] = 0;
       plan_fail_interval = -1;
+      plan_late_interval = -1;
+      plan_bad_interval = -1;
+      plan.abort_edge = -1;
+    end
+  endtask
+
+
+  // ate sessions
+
+  function automatic int unsigned k_min_of(input cfg_capture_t capture);
+    return 20 + (train_length(capture) + 4 + 1) / 2;
+  endfunction
+
+  function automatic comp_cfg_t random_ate_cfg();
+    comp_cfg_t request;
+    request = '0;
+    request.start = 1;
+    request.chain_len = LEN_W'($urandom_range(1, MAX_CHAIN_LEN));
+    request.warmup = 4'($urandom_range(15));
+    request.k = 6'($urandom_range(k_min_of(ctrl_if.cfg.capture), 63));
+    request.patterns = 16'($urandom_range(1, 5));
+    return request;
+  endfunction
+
+  int unsigned ate_edge;
+
+  task automatic ate_update(input comp_cfg_t request);
+    ctrl_if.ate_cfg = request;
+    ctrl_if.ate_request = 1;
+    ate_edge = cycle;
+    tick();
+    ctrl_if.ate_request = 0;
+  endtask
+
+  function automatic int first_capture_after(input int unsigned from);
+    for (int unsigned n = from; n < trace.size(); n++) if (trace[n].capture_req) return n;
+    return -1;
+  endfunction
+
+  // one ate session accepted at edge q and ended by a cause sampled at edge cause
+  task automatic check_ate(input int unsigned q, input int cause, input bit natural,
+                           input logic [3:0] want_err, input bit want_overrun);
+    int origin;
+    int entered_edge;
+    int x0;
+    int end_edge;
+    int lower;
+    int unsigned hold;
+    int unsigned train;
+    int unsigned captures;
+    int mismatches;
+    trace_t last_entry;
+    cfg_capture_t capture;
+
+    capture = ctrl_if.cfg.capture;
+    hold = ctrl_if.cfg.qch.reset_hold;
+    train = train_length(capture);
+    mismatches = 0;
+    if (!trace[q].ate_request) error("bench: no request at the accept edge");
+    if (trace[q+1].qreq_n) error("qreq_n not low after the accepted request");
+    if (!trace[q+1].busy || !trace[q+1].ate_status) error("BUSY or STATUS.ATE not set by the accept");
+    if (!trace[q+1].comp_status.requested || trace[q+1].comp_status.refused)
+      error("REQUESTED not set or REFUSED set by the accept");
+    if (!trace[q].diag_clear) error("no diag clear at the ate accept");
+    if (trace[q].ctrl_ate_ended) error("ate_ended at an accepted request");
+    origin = first_edge_after(q, trace.size(), 0);
+
+    // cancelled before the domain was owned
+    if (origin < 0 || cause < origin + 2) begin
+      if (verbose) $display("ate session cancelled: origin %0d cause %0d", origin, cause);
+      if (origin < 0) begin
+        error("no accept after a cancelled ate request");
+        return;
+      end
+      for (int r = 0; r <= 6; r++) begin
+        trace_t t;
+        t = trace[origin+r];
+        if (t.pulse != '1 || t.dom_se || t.test_mode || t.iso || !t.dom_rst_n || t.sel_tst)
+          error($sformatf("cancelled ate session edge %0d: domain outputs changed", r));
+        if (t.qreq_n != (r >= 3)) error($sformatf("cancelled ate session edge %0d: qreq_n", r));
+        if (t.ev_done != (r == 2) || t.ate_ended != (r == 2) || t.ctrl_ate_ended != (r == 2))
+          error($sformatf("cancelled ate session edge %0d: ev_done or ended", r));
+        if (r >= 3 && (t.cycles != 2 || t.predict != 0 || !t.aborted || !t.comp_status.ended))
+          error($sformatf(
+                "cancelled ate session edge %0d: CYCLES %0d PREDICT %0d ABORTED %0b ENDED %0b",
+                r,
+                t.cycles,
+                t.predict,
+                t.aborted,
+                t.comp_status.ended
+                ));
+      end
+      return;
+    end
+
+    // enter
+    if (!trace[origin+3].test_mode || trace[origin+2].test_mode)
+      error("test controls not set at edge 2");
+    if (cause > origin + 3 && (!trace[origin+4].dom_se || trace[origin+3].dom_se))
+      error("dom_se not set at edge 3");
+    if (cause > origin + 4 && (!trace[origin+4].sel_tst || trace[origin+3].sel_tst))
+      error("ate_sel_tst not set after edge 3");
+    entered_edge = -1;
+    for (int m = origin + 4; m < cause; m++) begin
+      if (trace[m].on_tst && trace[m].sel_tst) begin
+        entered_edge = m;
+        break;
+      end
+    end
+    for (int m = origin + 3; m <= (entered_edge >= 0 ? entered_edge : cause); m++) begin
+      if (trace[m].phase != PHASE_ENTER)
+        error($sformatf("PHASE %0d at %0d before the switch", trace[m].phase, m - origin));
+      if (trace[m].entered || trace[m].scan_select || trace[m].comp_status.entered)
+        error($sformatf("entered before the switch at %0d", m - origin));
+      if (!trace[m].comp_status.requested) error("REQUESTED cleared before the switch");
+    end
+    if (entered_edge >= 0) begin
+      trace_t t;
+      t = trace[entered_edge+1];
+      if (!t.entered || !t.scan_select || !t.comp_status.entered || t.comp_status.requested ||
+          t.phase != PHASE_ATE)
+        error($sformatf(
+              "after the switch: entered %0b scan_select %0b ENTERED %0b REQUESTED %0b PHASE %0d",
+              t.entered,
+              t.scan_select,
+              t.comp_status.entered,
+              t.comp_status.requested,
+              t.phase
+              ));
+      if (!trace[cause].entered && cause > entered_edge + 1) error("entered dropped before the end");
+    end
+
+    // captures
+    captures = 0;
+    for (int m = (entered_edge >= 0 ? entered_edge : cause); m < cause; m++) begin
+      int a;
+      int b;
+      int acks;
+      if (!trace[m].capture_req) continue;
+      if (trace[m+1].sel_tst) error("ate_sel_tst still set after the capture request");
+      a = -1;
+      for (int n = m + 1; n < cause && n < m + 300; n++) begin
+        if (trace[n].on_sys) begin
+          a = n;
+          break;
+        end
+      end
+      if (a < 0 || a + train + 5 >= cause) break;
+      for (int n = m + 1; n <= a + train + 4; n++) begin
+        bit want_se;
+        want_se = (n <= a) || (n >= a + train + 3);
+        if (trace[n].dom_se != want_se && mismatches < 12) begin
+          mismatches++;
+          error($sformatf("capture window a+%0d: dom_se %0b", n - a, trace[n].dom_se));
+        end
+        if (trace[n].capture != (n == a + 2) && mismatches < 12) begin
+          mismatches++;
+          error($sformatf("capture window a+%0d: capture %0b", n - a, trace[n].capture));
+        end
+        if (trace[n].sel_tst != (n == a + train + 4) && n <= a + train + 4 && mismatches < 12) begin
+          mismatches++;
+          error($sformatf("capture window a+%0d: ate_sel_tst %0b", n - a, trace[n].sel_tst));
+        end
+        if (n > a) begin
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            bit want;
+            want = (n >= a + 3) && (n < a + 3 + train) && train_pulse(capture, g, n - a - 3);
+            if (trace[n].pulse[g] != want && mismatches < 12) begin
+              mismatches++;
+              error($sformatf("capture window a+%0d: group %0d pulse %0b", n - a, g,
+                              trace[n].pulse[g]));
+            end
+          end
+        end
+      end
+      b = -1;
+      for (int n = a + train + 4; n < cause && n < a + 300; n++) begin
+        if (trace[n].on_tst) begin
+          b = n;
+          break;
+        end
+      end
+      if (b < 0) break;
+      acks = 0;
+      for (int n = m; n <= b + 1; n++) if (trace[n].capture_ack) acks++;
+      if (!trace[b].capture_ack || acks != 1)
+        error($sformatf("capture_ack %0b at the switch back, %0d acks", trace[b].capture_ack, acks));
+      captures++;
+    end
+
+    // end: the clock returns to clk_sys, then the lbist exit from x0
+    lower = natural ? cause + 1 : cause + 2;
+    x0 = -1;
+    for (int n = lower; n < trace.size() && n < lower + 400; n++) begin
+      if (trace[n].on_sys) begin
+        x0 = n;
+        break;
+      end
+    end
+    if (x0 < 0) begin
+      error("clock never back on clk_sys after the end");
+      return;
+    end
+    end_edge = x0 + 10 + hold;
+    if (verbose)
+      $display(
+          "ate session origin %0d entered %0d cause %0d x0 %0d E %0d, %0d captures, natural %0b",
+          origin,
+          entered_edge - origin,
+          cause - origin,
+          x0 - origin,
+          end_edge - origin,
+          captures,
+          natural
+      );
+    if (end_edge + 4 >= trace.size()) begin
+      error("trace too short for the ate exit");
+      return;
+    end
+    for (int n = cause + 1; n <= x0; n++) if (trace[n].sel_tst) error("ate_sel_tst set after the end");
+    if (entered_edge >= 0 && trace[cause+2].entered) error("entered not cleared when the end starts");
+    if (trace[x0+1].dom_se || trace[x0+1].scan_select) error("dom_se or scan_select set after x0");
+    for (int r = 1; r <= 2; r++) if (trace[x0+r].pulse != '0) error($sformatf("pulse at x0+%0d", r));
+    for (int n = x0 + 3; n <= end_edge + 2; n++)
+    if (trace[n].pulse != '1 && mismatches < 12) begin
+      mismatches++;
+      error($sformatf("x0+%0d: pulses %b", n - x0, trace[n].pulse));
+    end
+    if (!trace[x0+2].dom_rst_n || trace[x0+3].dom_rst_n || trace[end_edge].dom_rst_n ||
+        !trace[end_edge+1].dom_rst_n)
+      error("dom_rst_n not low from x0+2 to E");
+    if (!trace[x0+10].iso || !trace[x0+10].test_mode || trace[x0+11].iso || trace[x0+11].test_mode ||
+        trace[x0+11].hold || trace[x0+11].bypass)
+      error("test controls not released at x0+10");
+    if (trace[end_edge].qreq_n || !trace[end_edge+1].qreq_n) error("qreq_n not set at E");
+    for (int n = q; n <= end_edge + 3; n++) begin
+      if (trace[n].ev_done != (n == end_edge) || trace[n].ate_ended != (n == end_edge) ||
+          trace[n].ctrl_ate_ended != (n == end_edge))
+        error($sformatf(
+              "edge %0d (E %0d): ev_done %0b ended %0b ate_ended %0b",
+              n - origin,
+              end_edge - origin,
+              trace[n].ev_done,
+              trace[n].ate_ended,
+              trace[n].ctrl_ate_ended
+              ));
+      if (n > q && trace[n].predict != 0) error("PREDICT not 0 in an ate session");
+      if (n >= origin + 2 && n <= x0 && (trace[n].shift || trace[n].func))
+        error($sformatf("shift or functional clock request at %0d in an ate session", n - origin));
+      if (n >= origin + 3 && n <= end_edge && trace[n].cycles != n - origin - 1 && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("CYCLES %0d at edge %0d", trace[n].cycles, n - origin));
+      end
+    end
+    last_entry = trace[end_edge+3];
+    if (last_entry.cycles != end_edge - origin)
+      error($sformatf("CYCLES %0d, expected %0d", last_entry.cycles, end_edge - origin));
+    if (!last_entry.done || last_entry.pass || last_entry.aborted != !natural || !last_entry.ate_status)
+      error($sformatf(
+            "STATUS DONE %0b PASS %0b ABORTED %0b ATE %0b",
+            last_entry.done,
+            last_entry.pass,
+            last_entry.aborted,
+            last_entry.ate_status
+            ));
+    if (!last_entry.comp_status.ended || last_entry.comp_status.entered ||
+        last_entry.comp_status.requested || last_entry.comp_status.overrun != want_overrun)
+      error($sformatf("COMP_STATUS %h after the end", last_entry.comp_status));
+    if (last_entry.err_code != want_err)
+      error($sformatf("ERR %0d, expected %0d", last_entry.err_code, want_err));
+    if (want_err == ERR_WATCHDOG) begin
+      bit inf_seen;
+      inf_seen = 0;
+      for (int n = q; n <= end_edge; n++) if (trace[n].ev_fault_inf) inf_seen = 1;
+      if (!inf_seen) error("no FAULT.INF from the ate watchdog");
+    end
+  endtask
+
+  task automatic ate_config();
+    random_config(2, 32, 8);
+    ctrl_if.cfg.qch.reset_hold = 8'($urandom_range(1, 24));
+    framer_shift_min = $urandom_range(4, 20);
+    framer_shift_max = framer_shift_min + $urandom_range(0, 30);
+    framer_start_delay = $urandom_range(1, 20);
+    framer_ack_limit = 200;
+    mux_delay_min = $urandom_range(1, 6);
+    mux_delay_max = mux_delay_min + $urandom_range(0, 10);
+    mux_hang = 0;
+  endtask
+
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while (ctrl_if.status.busy && cycle < start + limit) tick();
+    if (ctrl_if.status.busy) error("ate session still busy");
+    repeat (4) tick();
+  endtask
+
+  // accepted sessions that end after the final unload, each followed by an lbist session
+  task automatic test_ate_session();
+    for (int n = 0; n < 4; n++) begin
+      comp_cfg_t request;
+      int unsigned q;
+      int done_edge;
+      ate_config();
+      request = random_ate_cfg();
+      wait_ready();
+      ate_update(request);
+      q = ate_edge;
+      wait_idle(5000);
+      done_edge = -1;
+      for (int m = q; m < trace.size(); m++) begin
+        if (trace[m].ate_done) begin
+          done_edge = m;
+          break;
+        end
+      end
+      if (done_edge < 0) error("framer never done");
+      else check_ate(q, done_edge, 1, ERR_NONE, 0);
+      if (!ctrl_if.comp_status.running) error("COMP_STATUS.RUNNING not set");
+      test_session(1, 2, 32, 8, 0);
+    end
+  endtask
+
+  // every end through the abort path, at random points of the session
+  task automatic test_ate_end(input int kind);
+    for (int n = 0; n < 6; n++) begin
+      comp_cfg_t request;
+      int unsigned q;
+      int cause;
+      int origin;
+      bit overrun;
+      bit natural;
+      logic [3:0] want_err;
+      ate_config();
+      request = random_ate_cfg();
+      request.patterns = 16'($urandom_range(2, 6));
+      overrun = 0;
+      want_err = ERR_NONE;
+      if (kind == 2) framer_ack_limit = $urandom_range(1, 30);
+      if (kind == 3) ctrl_if.cfg.qch.wake_abort = 1;
+      if (kind == 6) mux_hang = 1;
+      if (kind == 7) framer_ack_limit = 400;
+      wait_ready();
+      ate_update(request);
+      q = ate_edge;
+      cause = -1;
+      case (kind)
+        0, 1, 4, 5: begin
+          repeat ($urandom_range(0, 300)) tick();
+          if (kind == 0) begin
+            command(CMD_ABORT, 0);
+            cause = command_edge;
+          end else if (kind == 1) begin
+            comp_cfg_t stop;
+            stop = request;
+            stop.stop = 1;
+            stop.start = $urandom_range(1);
+            ate_update(stop);
+            cause = ate_edge;
+          end else begin
+            cause = cycle;
+            if (kind == 4) ate_if.tst_reset = 1;
+            else ctrl_if.jtag_reset = 1;
+          end
+        end
+        3: begin
+          while (qaccept_n && cycle < q + 1000) tick();
+          repeat ($urandom_range(0, 300)) tick();
+          qactive = 1;
+        end
+        7: begin
+          while (!ate_if.entered && cycle < q + 1000) tick();
+          mux_hang = 1;
+        end
+        default: ;
+      endcase
+      wait_idle(5000);
+      ate_if.tst_reset = 0;
+      ctrl_if.jtag_reset = 0;
+      qactive = 0;
+      mux_hang = 0;
+      origin = first_edge_after(q, trace.size(), 0);
+      if (kind == 2) begin
+        cause = trace.size();
+        for (int m = q; m < trace.size(); m++) begin
+          if (trace[m].ate_overrun) begin
+            cause = m;
+            overrun = 1;
+            break;
+          end
+        end
+      end
+      if (kind == 3) begin
+        int k;
+        k = first_edge_after(q, trace.size(), 3);
+        cause = (k + 1 > origin + 2) ? k + 1 : origin + 2;
+      end
+      if (kind == 6) begin
+        cause = origin + 3 + 256;
+        want_err = ERR_WATCHDOG;
+      end
+      if (kind == 7) begin
+        cause = first_capture_after(q) + 256;
+        want_err = ERR_WATCHDOG;
+      end
+      if (cause < 0) begin
+        error("bench: no end cause");
+        continue;
+      end
+      // an end after the framer's own end changes nothing
+      natural = 0;
+      for (int m = q; m < cause && m < trace.size(); m++) begin
+        if (trace[m].ate_done) begin
+          cause = m;
+          natural = 1;
+          want_err = ERR_NONE;
+          break;
+        end
+      end
+      if (verbose) $display("ate end kind %0d, cause at %0d", kind, cause - origin);
+      check_ate(q, cause, natural, want_err, overrun);
+    end
+  endtask
+
+  // refused start requests change nothing but REFUSED and K_SMALL
+  task automatic expect_ate_refusal(input string name, input comp_cfg_t request,
+                                    input bit k_small);
+    trace_t earlier;
+    int unsigned from;
+    earlier = trace[trace.size()-1];
+    from = trace.size();
+    ate_update(request);
+    repeat (4) tick();
+    if (!trace[ate_edge].ctrl_ate_ended) error($sformatf("%s: no ate_ended for the refusal", name));
+    if (!ctrl_if.comp_status.refused) error($sformatf("%s: REFUSED not set", name));
+    if (ctrl_if.comp_status.k_small != k_small)
+      error($sformatf("%s: K_SMALL %0b", name, ctrl_if.comp_status.k_small));
+    for (int m = from; m < trace.size(); m++) begin
+      if (trace[m].ate_ended || trace[m].diag_clear)
+        error($sformatf("%s: ended or diag clear for a refusal", name));
+      if (trace[m].qreq_n != earlier.qreq_n || trace[m].busy != earlier.busy ||
+          trace[m].ate_status != earlier.ate_status || trace[m].comp_status.requested)
+        error($sformatf("%s: session state changed", name));
+    end
+  endtask
+
+  task automatic test_ate_refuse();
+    comp_cfg_t request;
+    int unsigned k_min;
+    bit refused;
+    ate_config();
+    wait_ready();
+    k_min = k_min_of(ctrl_if.cfg.capture);
+    if (ctrl_if.comp_status.k_min != 8'(k_min))
+      error($sformatf("K_MIN %0d, expected %0d", ctrl_if.comp_status.k_min, k_min));
+
+    // fields
+    request = random_ate_cfg();
+    request.chain_len = 0;
+    expect_ate_refusal("CHAIN_LEN 0", request, 0);
+    request = random_ate_cfg();
+    request.chain_len = 151;
+    expect_ate_refusal("CHAIN_LEN 151", request, 0);
+    request = random_ate_cfg();
+    request.patterns = 0;
+    expect_ate_refusal("PATTERNS 0", request, 0);
+    request = random_ate_cfg();
+    request.k = 6'(k_min - 1);
+    expect_ate_refusal("K below K_MIN", request, 1);
+    request.k = 0;
+    expect_ate_refusal("K 0", request, 1);
+
+    // the boundary values are accepted, then cancelled
+    request = random_ate_cfg();
+    request.k = 6'(k_min);
+    request.chain_len = 150;
+    request.patterns = 1;
+    device_silent = 1;
+    ate_update(request);
+    tick();
+    if (!ctrl_if.status.busy || ctrl_if.comp_status.refused || ctrl_if.comp_status.k_small ||
+        !ctrl_if.comp_status.requested)
+      error("K = K_MIN, CHAIN_LEN 150 and PATTERNS 1 not accepted");
+    command(CMD_ABORT, 0);
+    device_silent = 0;
+    wait_idle(2000);
+
+    // state
+    request = random_ate_cfg();
+    request.k = 6'(k_min - 1);
+    force_pending = 1;
+    repeat (2) tick();
+    expect_ate_refusal("DIAG_PENDING", request, 1);
+    request = random_ate_cfg();
+    expect_ate_refusal("DIAG_PENDING", request, 0);
+    force_pending = 0;
+    stub_otp_open = 1;
+    repeat (2) tick();
+    expect_ate_refusal("OTP transfer open", request, 0);
+    stub_otp_open = 0;
+    repeat (2) tick();
+    stub_latency = 300;
+    command(CMD_RUN_SLICE, 2);
+    if (command_refused) error("RUN_SLICE refused");
+    repeat (3) tick();
+    expect_ate_refusal("LBIST session running", request, 0);
+    command(CMD_ABORT, 0);
+    wait_idle(2000);
+    stub_latency = 20;
+    reset_block(3);
+    expect_ate_refusal("reset lockout", request, 0);
+    wait_ready();
+
+    // a start request racing a RUN in its check
+    command(CMD_RUN_SLICE, 1);
+    if (command_refused) error("RUN_SLICE refused");
+    repeat (2) tick();
+    command(CMD_ABORT, 0);
+    wait_idle(2000);
+
+    // STOP while idle and an update without START do nothing
+    begin
+      int unsigned from;
+      from = trace.size();
+      request = random_ate_cfg();
+      request.stop = 1;
+      ate_update(request);
+      request.stop = 0;
+      request.start = 0;
+      ate_update(request);
+      repeat (4) tick();
+      for (int m = from; m < trace.size(); m++)
+      if (trace[m].ctrl_ate_ended || trace[m].busy || !trace[m].qreq_n)
+        error("STOP while idle or an update without START had an effect");
+    end
+
+    // an accepted request clears REFUSED and K_SMALL, and a refused one keeps ENDED
+    request = random_ate_cfg();
+    request.k = 6'(k_min - 1);
+    expect_ate_refusal("K below K_MIN", request, 1);
+    request = random_ate_cfg();
+    ate_update(request);
+    tick();
+    if (ctrl_if.comp_status.refused || ctrl_if.comp_status.k_small || ctrl_if.comp_status.ended)
+      error("accepted request left REFUSED, K_SMALL or ENDED set");
+    wait_idle(5000);
+    request.k = 6'(k_min - 1);
+    expect_ate_refusal("K below K_MIN after a session", request, 1);
+    if (!ctrl_if.comp_status.ended) error("refusal cleared ENDED");
+
+    // ordinary commands still work
+    run_session(CMD_RUN_SLICE, 4, -1, refused);
+    if (refused) error("RUN_SLICE refused after the refusals");
+    else check_session(cycle);
+  endtask
+
+  // quiesce outcomes of an ate session
+  task automatic test_ate_quiesce();
+    comp_cfg_t request;
+    int unsigned from;
+    for (int n = 0; n < 3; n++) begin
+      // cancelled before the accept
+      ate_config();
+      request = random_ate_cfg();
+      wait_ready();
+      device_silent = 1;
+      ate_update(request);
+      repeat ($urandom_range(2, 20)) tick();
+      command(CMD_ABORT, 0);
+      device_silent = 0;
+      wait_idle(2000);
+      check_ate(ate_edge, command_edge, 0, ERR_NONE, 0);
+
+      // denied on every retry
+      ate_config();
+      ctrl_if.cfg.qch.retries = 4'($urandom_range(0, 3));
+      deny_count = ctrl_if.cfg.qch.retries + 1;
+      request = random_ate_cfg();
+      wait_ready();
+      from = trace.size();
+      ate_update(request);
+      wait_idle(4000);
+      deny_count = 0;
+      if (ctrl_if.err.code != ERR_DENIED) error($sformatf("ERR %0d after the denials", ctrl_if.err.code));
+      if (ctrl_if.predict != 0 || ctrl_if.cycles != 0) error("PREDICT or CYCLES not 0 after a denial");
+      if (!ctrl_if.comp_status.ended || !ctrl_if.status.aborted)
+        error("denied ate session without ENDED or ABORTED");
+      begin
+        int end_count;
+        end_count = 0;
+        for (int m = from; m < trace.size(); m++) begin
+          if (trace[m].ate_ended) begin
+            end_count++;
+            if (!trace[m].ev_done || !trace[m].ctrl_ate_ended) error("ended without ev_done");
+          end
+          if (trace[m].ev_fault_inf) error("FAULT.INF from a denied ate session");
+        end
+        if (end_count != 1) error($sformatf("%0d ended strobes after the denials", end_count));
+      end
     end
   endtask
 
@@ -1923,9 +2840,13 @@ module seq_tb;
     stream_latency = 8;
     stream_slice = 0;
     plan_fail_interval = -1;
+    plan_late_interval = -1;
+    plan_bad_interval = -1;
+    stream_primed_at = 0;
     interval_index = 0;
     interval_sig_check_until = 0;
     plan.diag = 0;
+    plan.interval_stop = -1;
     stub_otp_open = 0;
     deny_count = 0;
     accept_delay_max = 10;
@@ -1936,6 +2857,33 @@ module seq_tb;
     loaded_slice = 0;
     final_pending = 0;
     expected_mask = '0;
+    force_pending = 0;
+    model_diag_slice = 0;
+    diag_end_count = 0;
+    mux_state = MUX_SYS;
+    mux_delay_min = 2;
+    mux_delay_max = 12;
+    mux_hang = 0;
+    framer_state = FRAMER_IDLE;
+    framer_shift_min = 8;
+    framer_shift_max = 40;
+    framer_ack_limit = 120;
+    framer_start_delay = 10;
+    ctrl_if.ate_request = 0;
+    ctrl_if.ate_cfg = '0;
+    ctrl_if.jtag_reset = 0;
+    ate_if.tst_reset = 0;
+    ate_if.running = 0;
+    ate_if.capture_req = 0;
+    ate_if.done = 0;
+    ate_if.overrun = 0;
+    occ_if.on_sys = 1;
+    occ_if.ate_on_tst = 0;
+    occ_if.train_busy = 0;
+    diag_if.request = 0;
+    diag_if.pending = 0;
+    diag_if.slice = '0;
+    gold_if.int_primed = 0;
     gold_if.rec_ready = 0;
     gold_if.rec_error = 0;
     gold_if.busy = 0;
@@ -1980,8 +2928,22 @@ module seq_tb;
       "otp_error": test_otp_error(0);
       "otp_late": test_otp_error(1);
       "reset": test_reset();
-      "diag": test_diag(1);
-      "diag_no_fail": test_diag(0);
+      "diag": test_diag(0);
+      "diag_no_fail": test_diag(1);
+      "diag_late": test_diag(2);
+      "diag_bad": test_diag(3);
+      "diag_abort": test_diag(4);
+      "ate_session": test_ate_session();
+      "ate_refuse": test_ate_refuse();
+      "ate_quiesce": test_ate_quiesce();
+      "ate_abort": test_ate_end(0);
+      "ate_stop": test_ate_end(1);
+      "ate_overrun": test_ate_end(2);
+      "ate_wake": test_ate_end(3);
+      "ate_tst_reset": test_ate_end(4);
+      "ate_jtag_reset": test_ate_end(5);
+      "ate_watchdog_enter": test_ate_end(6);
+      "ate_watchdog_capture": test_ate_end(7);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
