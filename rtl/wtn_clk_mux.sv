@@ -2,23 +2,44 @@ module wtn_clk_mux (
     input  logic clk_a,
     input  logic rst_a,
     input  logic clk_b,
+    // asynchronous reset of the clk_b side, also synchronized into clk_a by the caller
+    // verilator lint_off SYNCASYNCNET
     input  logic rst_b_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic rst_b_a,
     input  logic sel_b,
     input  logic force_a,
     output logic clk_out,
-    output logic on_b
+    output logic open_a,
+    output logic open_b,
+    output logic on_b,
+    output logic edge_b
 );
 
   localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned QUIET_EDGES = 2;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned EDGES_W = $clog2(QUIET_EDGES + 1);
 
   logic                   request_b;
-  logic                   enable_a;
   logic                   active_a;
   logic [SYNC_STAGES-1:0] active_b_sync;
-  logic                   clear_b;
+  logic [SYNC_STAGES-1:0] toggle_b_sync;
+  logic                   toggle_b_last;
+  logic [   SETTLE_W-1:0] settle_count;
+  logic [    EDGES_W-1:0] edge_count;
+  logic                   settled;
+  logic                   quiet_b;
+  logic                   block_b;
+  logic [   SETTLE_W-1:0] block_settle;
+  logic [    EDGES_W-1:0] block_edges;
+  logic                   block_settled;
+  logic                   block_now;
+  logic [SYNC_STAGES-1:0] block_b_sync;
   logic [SYNC_STAGES-1:0] request_b_sync;
   logic [SYNC_STAGES-1:0] active_a_sync;
-  logic                   enable_b;
+  logic                   toggle_b;
   logic                   active_b;
   logic                   clock_a_gated;
   logic                   clock_b_gated;
@@ -27,67 +48,125 @@ module wtn_clk_mux (
   always_ff @(posedge clk_a) begin
     if (rst_a) begin
       request_b <= 1'b0;
-      enable_a  <= ~active_b_sync[SYNC_STAGES-1];
     end else begin
       request_b <= sel_b & ~force_a;
-      enable_a  <= ~request_b & ~active_b_sync[SYNC_STAGES-1];
-    end
-  end
-
-  // gate state after the falling edge, when the gate latch has taken the enable
-  always_ff @(negedge clk_a) begin
-    if (rst_a) begin
-      active_a <= 1'b1;
-    end else begin
-      active_a <= enable_a;
     end
   end
 
   // no reset: the clk_b state must stay visible while rst_a holds the clk_a side
   always_ff @(posedge clk_a) begin
     active_b_sync <= {active_b_sync[SYNC_STAGES-2:0], active_b};
+    toggle_b_sync <= {toggle_b_sync[SYNC_STAGES-2:0], toggle_b};
+    toggle_b_last <= toggle_b_sync[SYNC_STAGES-1];
   end
 
-  // clk_b side
-  assign clear_b = force_a | ~rst_b_n;
+  assign edge_b  = toggle_b_sync[SYNC_STAGES-1] ^ toggle_b_last;
 
-  // asynchronous clear on purpose: clk_b may be parked at force_a or rst_b_n, and only its synchronizers set it again
-  always_ff @(posedge clk_b or posedge clear_b) begin
-    if (clear_b) begin
-      request_b_sync <= '0;
-      active_a_sync <= '1;
-      enable_b <= 1'b0;
-    end else begin
-      request_b_sync <= {request_b_sync[SYNC_STAGES-2:0], request_b};
-      active_a_sync <= {active_a_sync[SYNC_STAGES-2:0], active_a};
-      enable_b <= request_b_sync[SYNC_STAGES-1] & ~active_a_sync[SYNC_STAGES-1];
+  // A low active_b is stale until clk_b has sampled the dropped request twice. An edge seen
+  // SETTLE_CYCLES or more after the drop is one that sampled it, so two of them close clk_b
+  // for good, also when the drop cancels a switch that clk_b has not answered yet. A tester
+  // reset counts only once settled too, because its synchronized copy outlasts the reset.
+  assign settled = settle_count == SETTLE_W'(SETTLE_CYCLES);
+  assign quiet_b = settled && edge_count >= EDGES_W'(QUIET_EDGES);
+
+  // no reset: both counts restart on request_b, which rst_a clears, and saturate otherwise
+  always_ff @(posedge clk_a) begin
+    if (force_a) begin
+      settle_count <= SETTLE_W'(SETTLE_CYCLES);
+      edge_count   <= EDGES_W'(QUIET_EDGES);
+    end else if (request_b) begin
+      settle_count <= '0;
+      edge_count   <= '0;
+    end else if (!settled) begin
+      settle_count <= settle_count + 1'b1;
+    end else if (rst_b_a) begin
+      edge_count <= EDGES_W'(QUIET_EDGES);
+    end else if (edge_b && edge_count < EDGES_W'(QUIET_EDGES)) begin
+      edge_count <= edge_count + 1'b1;
     end
   end
 
-  always_ff @(negedge clk_b or posedge clear_b) begin
-    if (clear_b) begin
+  // A forced deselect blocks clk_b at once, because clk_b is parked and cannot close its own
+  // gate. The block is lifted only after two clk_b edges seen SETTLE_CYCLES or more after the
+  // force, so that stale clk_b flops never open the gate when clk_b restarts.
+  assign block_settled = block_settle == SETTLE_W'(SETTLE_CYCLES);
+  assign block_now = block_b | force_a;
+
+  // no reset: the tester reset holds the clk_b side cleared, which lifts the block
+  always_ff @(posedge clk_a) begin
+    if (force_a) begin
+      block_b <= 1'b1;
+      block_settle <= '0;
+      block_edges <= '0;
+    end else if (rst_b_a) begin
+      block_b <= 1'b0;
+      block_settle <= SETTLE_W'(SETTLE_CYCLES);
+      block_edges <= EDGES_W'(QUIET_EDGES);
+    end else begin
+      if (!block_settled) begin
+        block_settle <= block_settle + 1'b1;
+      end else if (edge_b && block_edges < EDGES_W'(QUIET_EDGES)) begin
+        block_edges <= block_edges + 1'b1;
+      end
+      if (block_settled && block_edges >= EDGES_W'(QUIET_EDGES)) begin
+        block_b <= 1'b0;
+      end
+    end
+  end
+
+  assign on_b   = active_b_sync[SYNC_STAGES-1] & ~block_now;
+  assign open_a = ~request_b & (force_a | (quiet_b & ~on_b));
+
+  // gate state after the falling edge, when the gate latch has taken the enable
+  // no reset: a reset value would claim an open gate while clk_b still owns the output
+  always_ff @(negedge clk_a) begin
+    active_a <= open_a;
+  end
+
+  // clk_b side
+  // asynchronous reset on purpose: clk_b may never run while rst_b_n is asserted
+  always_ff @(posedge clk_b or negedge rst_b_n) begin
+    if (!rst_b_n) begin
+      request_b_sync <= '0;
+      active_a_sync <= '1;
+      block_b_sync <= '1;
+      toggle_b <= 1'b0;
+    end else begin
+      request_b_sync <= {request_b_sync[SYNC_STAGES-2:0], request_b};
+      active_a_sync <= {active_a_sync[SYNC_STAGES-2:0], active_a};
+      block_b_sync <= {block_b_sync[SYNC_STAGES-2:0], block_b};
+      toggle_b <= ~toggle_b;
+    end
+  end
+
+  // The request is used straight from its synchronizer so that a drop closes clk_b one edge
+  // sooner. The block takes effect at once and ends through its synchronizer.
+  assign open_b = request_b_sync[SYNC_STAGES-1] & ~active_a_sync[SYNC_STAGES-1] &
+      ~block_b_sync[SYNC_STAGES-1] & ~block_now;
+
+  always_ff @(negedge clk_b or negedge rst_b_n) begin
+    if (!rst_b_n) begin
       active_b <= 1'b0;
     end else begin
-      active_b <= enable_b;
+      active_b <= open_b;
     end
   end
 
   // gates and merge
   wtn_clk_gate u_gate_a (
       .clk    (clk_a),
-      .en     (enable_a),
+      .en     (open_a),
       .test_en(1'b0),
       .gclk   (clock_a_gated)
   );
 
   wtn_clk_gate u_gate_b (
       .clk    (clk_b),
-      .en     (enable_b),
+      .en     (open_b),
       .test_en(1'b0),
       .gclk   (clock_b_gated)
   );
 
   assign clk_out = clock_a_gated | clock_b_gated;
-  assign on_b = active_b_sync[SYNC_STAGES-1];
 
 endmodule

@@ -21,7 +21,6 @@ module wtn_occ
     SOURCE_SYS,
     SOURCE_TO_TST,
     SOURCE_TST,
-    SOURCE_DRAIN,
     SOURCE_TO_SYS,
     SOURCE_FORCE
   } source_e;
@@ -29,26 +28,24 @@ module wtn_occ
   cfg_capture_t capture;
 
   logic rst_tst;
-  logic tst_toggle;
-  logic run_tst;
+  logic rst_tst_sys;
+  logic tst_pulse;
 
-  logic toggle_sys;
-  logic toggle_last;
   logic [IDLE_W-1:0] idle_count;
   logic tst_stopped;
-  logic run_ack;
+  logic tst_edge;
 
   source_e state;
   source_e state_next;
-  logic sys_owned;
-  logic lost_tst;
+  logic select_tst;
+  logic force_now;
+  logic force_hold;
   logic request_tst;
-  logic request_tst_last;
-  logic run_request;
-  logic tst_phase;
   logic force_sys;
-  logic group_hold;
+  logic sys_owned;
   logic mux_clk;
+  logic open_sys;
+  logic open_tst;
   logic on_tst;
 
   train_t train_total;
@@ -71,9 +68,8 @@ module wtn_occ
   logic train_busy;
   logic [NUM_GROUPS-1:0] train_enable;
 
+  logic [NUM_GROUPS-1:0] sys_next;
   logic [NUM_GROUPS-1:0] sys_enable;
-  logic [NUM_GROUPS-1:0] group_next;
-  logic [NUM_GROUPS-1:0] group_enable;
   logic [NUM_GROUPS-1:0] gate_enable;
 
   assign capture = ctrl_if.cfg.capture;
@@ -89,93 +85,63 @@ module wtn_occ
 
   always_ff @(posedge clk_tst) begin
     if (rst_tst) begin
-      tst_toggle <= 1'b0;
+      tst_pulse <= 1'b0;
     end else begin
-      tst_toggle <= ~tst_toggle;
+      tst_pulse <= occ_if.tst_shift;
     end
   end
 
-  // shift enable of every group while the tester clock owns the domain
-  wtn_sync #(
-      .WIDTH (1),
+  // stopped tester clock detector, kept running through a system reset
+  wtn_rst_sync #(
       .STAGES(SYNC_STAGES)
-  ) u_run_sync (
-      .clk(clk_tst),
-      .rst(rst_tst),
-      .d  (run_request),
-      .q  (run_tst)
-  );
-
-  // stopped tester clock detector
-  wtn_sync #(
-      .WIDTH (1),
-      .STAGES(SYNC_STAGES)
-  ) u_toggle_sync (
-      .clk(clk_sys),
-      .rst(rst),
-      .d  (tst_toggle),
-      .q  (toggle_sys)
+  ) u_rst_tst_sys (
+      .clk     (clk_sys),
+      .rst_n_in(rst_tst_n),
+      .rst     (rst_tst_sys)
   );
 
   always_ff @(posedge clk_sys) begin
-    if (rst) begin
-      toggle_last <= 1'b0;
-      idle_count  <= '0;
-    end else begin
-      toggle_last <= toggle_sys;
-      if (toggle_sys != toggle_last) begin
-        idle_count <= '0;
-      end else if (idle_count != IDLE_W'(STOP_CYCLES)) begin
-        idle_count <= idle_count + 1'b1;
-      end
+    if (rst_tst_sys || tst_edge) begin
+      idle_count <= '0;
+    end else if (!tst_stopped) begin
+      idle_count <= idle_count + 1'b1;
     end
   end
 
   assign tst_stopped = idle_count == IDLE_W'(STOP_CYCLES);
 
-  wtn_sync #(
-      .WIDTH (1),
-      .STAGES(SYNC_STAGES)
-  ) u_run_ack (
-      .clk(clk_sys),
-      .rst(rst),
-      .d  (run_tst),
-      .q  (run_ack)
-  );
-
   // clock source
-  assign sys_owned = state == SOURCE_SYS;
-  assign lost_tst  = (state inside {SOURCE_TST, SOURCE_DRAIN}) && !on_tst;
+  assign select_tst  = occ_if.ate_sel_tst && !rst;
+  assign force_now   = !select_tst && tst_stopped && !open_sys;
+  assign force_hold  = force_now || (force_sys && on_tst);
 
   always_comb begin
     state_next = state;
     unique case (state)
       SOURCE_SYS: begin
-        if (occ_if.ate_sel_tst && !train_busy && !occ_if.capture && !occ_if.func) begin
+        if (select_tst && !train_busy && !occ_if.capture && !occ_if.func) begin
           state_next = SOURCE_TO_TST;
         end
       end
       SOURCE_TO_TST: begin
-        if (!occ_if.ate_sel_tst) begin
+        if (!select_tst) begin
           state_next = SOURCE_TO_SYS;
         end else if (on_tst) begin
           state_next = SOURCE_TST;
         end
       end
       SOURCE_TST: begin
-        if (lost_tst) begin
-          state_next = SOURCE_TO_SYS;
-        end else if (!occ_if.ate_sel_tst || occ_if.capture || train_pending) begin
-          state_next = SOURCE_DRAIN;
-        end
-      end
-      SOURCE_DRAIN: begin
-        if (lost_tst || !run_ack) begin
+        if (!select_tst || !on_tst) begin
           state_next = SOURCE_TO_SYS;
         end
       end
-      SOURCE_TO_SYS, SOURCE_FORCE: begin
-        if (!on_tst && !request_tst_last) begin
+      SOURCE_TO_SYS: begin
+        if (open_sys) begin
+          state_next = SOURCE_SYS;
+        end
+      end
+      SOURCE_FORCE: begin
+        if (!on_tst) begin
           state_next = SOURCE_SYS;
         end
       end
@@ -183,43 +149,38 @@ module wtn_occ
     endcase
 
     // a parked tester clock cannot end its own selection
-    if (state != SOURCE_SYS && state != SOURCE_FORCE && !occ_if.ate_sel_tst && tst_stopped &&
-        on_tst) begin
+    if (force_now) begin
       state_next = SOURCE_FORCE;
     end
   end
 
-  // on_tst comes from a synchronizer that runs through rst, so the reset state follows the mux
+  // on_tst and open_sys come from the mux, which runs through rst, so the reset state follows it
   always_ff @(posedge clk_sys) begin
     if (rst) begin
-      state <= on_tst ? SOURCE_TO_SYS : SOURCE_SYS;
-      request_tst <= 1'b0;
-      request_tst_last <= 1'b0;
-      run_request <= 1'b0;
-      tst_phase <= tst_phase & on_tst;
-      force_sys <= 1'b0;
-      group_hold <= 1'b0;
+      state <= force_hold ? SOURCE_FORCE : (open_sys ? SOURCE_SYS : SOURCE_TO_SYS);
+      force_sys <= force_hold;
     end else begin
       state <= state_next;
-      request_tst <= state_next inside {SOURCE_TO_TST, SOURCE_TST, SOURCE_DRAIN};
-      request_tst_last <= request_tst;
-      run_request <= state_next == SOURCE_TST;
-      tst_phase <= (state_next == SOURCE_TST) ||
-          (tst_phase && (state_next inside {SOURCE_DRAIN, SOURCE_TO_SYS}));
       force_sys <= state_next == SOURCE_FORCE;
-      group_hold <= (state_next == SOURCE_FORCE) || lost_tst || (group_hold && !sys_owned);
     end
   end
+
+  assign request_tst = state_next inside {SOURCE_TO_TST, SOURCE_TST};
+  assign sys_owned   = open_sys;
 
   wtn_clk_mux u_mux (
       .clk_a  (clk_sys),
       .rst_a  (rst),
       .clk_b  (clk_tst),
       .rst_b_n(rst_tst_n),
+      .rst_b_a(rst_tst_sys),
       .sel_b  (request_tst),
       .force_a(force_sys),
       .clk_out(mux_clk),
-      .on_b   (on_tst)
+      .open_a (open_sys),
+      .open_b (open_tst),
+      .on_b   (on_tst),
+      .edge_b (tst_edge)
   );
 
   // capture schedule
@@ -283,20 +244,19 @@ module wtn_occ
   end
 
   // group enables
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group_next
-    assign sys_enable[g] = sys_owned &&
-        (rst || occ_if.func || (!occ_if.stop && (occ_if.shift || train_enable[g])));
-    assign group_next[g] = sys_enable[g] || (run_tst && tst_phase);
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_sys_next
+    assign sys_next[g] = rst ||
+        (sys_owned && (occ_if.func || (!occ_if.stop && (occ_if.shift || train_enable[g]))));
   end
 
-  // clocked by the gated clock itself; rst enters through sys_enable because the clock may be clk_tst
-  always_ff @(posedge mux_clk) begin
-    group_enable <= group_next;
+  always_ff @(posedge clk_sys) begin
+    sys_enable <= sys_next;
   end
 
+  // Each enable is masked by its own side of the mux, so the group latch, which is open
+  // while the merged clock is low, never sees the enable of the stopped clock change.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_gate
-    // group_hold keeps an enable left over from a forced or lost tester clock off the first clk_sys edge
-    assign gate_enable[g] = group_enable[g] && !group_hold;
+    assign gate_enable[g] = (sys_enable[g] && open_sys) || (tst_pulse && open_tst);
 
     wtn_clk_gate u_gate (
         .clk    (mux_clk),
@@ -308,11 +268,6 @@ module wtn_occ
 
   assign occ_if.train_busy = train_busy;
   assign occ_if.ate_on_tst = on_tst;
-  // placeholder until the ate capture switch is built
-  assign occ_if.on_sys = sys_owned && !on_tst;
-  // verilator lint_off UNUSEDSIGNAL
-  logic tst_shift_unused;
-  assign tst_shift_unused = occ_if.tst_shift;
-  // verilator lint_on UNUSEDSIGNAL
+  assign occ_if.on_sys = open_sys;
 
 endmodule

@@ -4,32 +4,38 @@ module wtn_occ_chk
     input logic                          clk_sys,
     input logic                          clk_tst,
     input logic                          rst,
+    input logic                          rst_tst,
     input logic                          func,
     input logic                          shift,
     input logic                          capture,
     input logic                          stop,
     input logic                          ate_sel_tst,
+    input logic                          on_sys,
+    input logic                          tst_shift,
     input logic                          train_busy,
     input logic                          train_start,
     input cfg_capture_t                  capture_cfg,
     input logic                          force_sys,
     input logic                          tst_stopped,
     input logic                          sys_owned,
-    input logic         [NUM_GROUPS-1:0] group_enable,
-    input logic                          group_hold,
-    input logic                          mux_enable_a,
+    input logic         [NUM_GROUPS-1:0] sys_enable,
+    input logic         [NUM_GROUPS-1:0] gate_enable,
+    input logic                          open_sys,
+    input logic                          open_tst,
     input logic                          mux_active_a,
     input logic                          mux_active_b
 );
 
   logic [NUM_GROUPS-1:0] pulse;
+  logic shift_last;
+  logic reset_last;
   logic counting;
   logic [4:0] remaining;
   logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_count;
   logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_expected;
 
   // a group pulses at this clk_sys edge
-  assign pulse = mux_enable_a ? (group_enable & {NUM_GROUPS{!group_hold}}) : '0;
+  assign pulse = open_sys ? gate_enable : '0;
 
   // requests
   a_capture_idle :
@@ -37,6 +43,12 @@ module wtn_occ_chk
 
   a_shift_or_capture :
   assert property (@(posedge clk_sys) disable iff (rst) !(shift && capture));
+
+  a_shift_on_sys :
+  assert property (@(posedge clk_sys) disable iff (rst) shift |-> on_sys);
+
+  a_capture_on_sys :
+  assert property (@(posedge clk_sys) disable iff (rst) capture |-> on_sys);
 
   // clock source
   a_force_only_at_end :
@@ -51,21 +63,48 @@ module wtn_occ_chk
   a_gates_exclusive_tst :
   assert property (@(posedge clk_tst) disable iff (rst) !(mux_active_a && mux_active_b));
 
+  a_open_exclusive_sys :
+  assert property (@(posedge clk_sys) !(open_sys && open_tst));
+
+  a_open_exclusive_tst :
+  assert property (@(posedge clk_tst) !(open_sys && open_tst));
+
+  a_sys_opens_closed :
+  assert property (@(posedge clk_sys) $rose(open_sys) |-> !mux_active_b);
+
+  // no tester edge passes once on_sys is seen, nor one edge later
+  a_on_sys_no_tester :
+  assert property (@(posedge clk_tst) on_sys |-> !open_tst ##1 !open_tst);
+
+  // tester pulses: tst_shift sampled at one tester edge pulses every group at the next
+  always_ff @(posedge clk_tst) begin
+    shift_last <= tst_shift;
+    reset_last <= rst_tst;
+  end
+
+  a_tester_pulse_on_shift :
+  assert property (@(posedge clk_tst) disable iff (rst_tst)
+      open_tst && gate_enable != '0 |-> shift_last);
+
+  a_tester_shift_pulses :
+  assert property (@(posedge clk_tst) disable iff (rst_tst || reset_last)
+      open_tst && shift_last |-> gate_enable == '1);
+
   // group enables on clk_sys
   a_func_runs :
-  assert property (@(posedge clk_sys) disable iff (rst) sys_owned && func |=> group_enable == '1);
+  assert property (@(posedge clk_sys) disable iff (rst) sys_owned && func |=> sys_enable == '1);
 
   a_shift_pulses :
   assert property (@(posedge clk_sys) disable iff (rst)
-      sys_owned && shift && !stop |=> group_enable == '1);
+      sys_owned && shift && !stop |=> sys_enable == '1);
 
   a_stop_quiet :
   assert property (@(posedge clk_sys) disable iff (rst)
-      sys_owned && stop && !func |=> group_enable == '0);
+      sys_owned && stop && !func |=> sys_enable == '0);
 
   a_idle_quiet :
   assert property (@(posedge clk_sys) disable iff (rst)
-      sys_owned && !func && !shift && !capture && !train_busy |=> group_enable == '0);
+      sys_owned && !func && !shift && !capture && !train_busy |=> sys_enable == '0);
 
   // exactly the programmed pulses per group in each train
   always_comb begin
@@ -109,20 +148,24 @@ bind wtn_occ wtn_occ_chk u_occ_chk (
     .clk_sys     (clk_sys),
     .clk_tst     (clk_tst),
     .rst         (rst),
+    .rst_tst     (rst_tst),
     .func        (occ_if.func),
     .shift       (occ_if.shift),
     .capture     (occ_if.capture),
     .stop        (occ_if.stop),
     .ate_sel_tst (occ_if.ate_sel_tst),
+    .on_sys      (occ_if.on_sys),
+    .tst_shift   (occ_if.tst_shift),
     .train_busy  (train_busy),
     .train_start (train_start),
     .capture_cfg (capture),
     .force_sys   (force_sys),
     .tst_stopped (tst_stopped),
     .sys_owned   (sys_owned),
-    .group_enable(group_enable),
-    .group_hold  (group_hold),
-    .mux_enable_a(u_mux.enable_a),
+    .sys_enable  (sys_enable),
+    .gate_enable (gate_enable),
+    .open_sys    (open_sys),
+    .open_tst    (open_tst),
     .mux_active_a(u_mux.active_a),
-    .mux_active_b(u_mux.active_b)
+    .mux_active_b(u_mux.active_b && !u_mux.block_now)
 );

@@ -49,6 +49,14 @@ module occ_tb;
     end
   end
 
+  // tester edges are kept 150 ps away from clk_sys edges, so that no sample is a tie
+  function automatic bit near_sys_edge(input realtime t);
+    longint phase;
+    phase = (longint'(t) - SYS_LOW) % SYS_PERIOD;
+    if (phase < 0) phase += SYS_PERIOD;
+    return phase < 150 || phase > SYS_PERIOD - 150 || (phase > SYS_HIGH - 150 && phase < SYS_HIGH + 150);
+  endfunction
+
   // the tester clock is parked low when stopped and restarts with a high phase
   initial begin
     clk_tst = 0;
@@ -59,6 +67,7 @@ module occ_tb;
         wait (tester_running);
         #(1000 + $urandom_range(SYS_PERIOD));
       end
+      while (near_sys_edge($realtime) || near_sys_edge($realtime + tester_half)) #200;
       clk_tst = 1;
       last_tester_rise = $realtime;
       tester_rises++;
@@ -193,6 +202,7 @@ module occ_tb;
         source_tester = 0;
       end else if (clk_tst && last_tester_rise == $realtime) begin
         tester_pulses[g]++;
+        tester_seen[g][tester_rises%RING] = 1;
         source_tester = 1;
       end else begin
         error($sformatf("group %0d rises at %0t, on no clock edge", g, $realtime));
@@ -209,6 +219,85 @@ module occ_tb;
       if (source_tester && width != tester_half)
         error($sformatf("group %0d tester pulse of %0t ps", g, width));
     end
+  end
+
+  // tester pulses: tst_shift sampled at tester edge n pulses every group at edge n+1
+  bit tester_seen[NUM_GROUPS][RING];
+  bit shift_sampled[RING];
+  bit steady_sampled[RING];
+  bit on_sys_sampled[RING];
+  int unsigned shift_mode;
+  int unsigned shift_density;
+  int unsigned tester_expected;
+  int unsigned tester_matched;
+  int unsigned tester_late;
+  int unsigned tester_reset_age;
+
+  always @(posedge clk_tst) begin
+    int n;
+    n = tester_rises;
+    // the tester reset clears the tester half, which needs a few edges to come back
+    if (!rst_tst_n) tester_reset_age = 0;
+    else if (tester_reset_age < 8) tester_reset_age++;
+    shift_sampled[n%RING]  = occ_if.tst_shift;
+    steady_sampled[n%RING] = occ_if.ate_sel_tst && occ_if.ate_on_tst && tester_reset_age >= 4;
+    on_sys_sampled[n%RING] = occ_if.on_sys;
+    unique case (shift_mode)
+      0: occ_if.tst_shift <= 1'b0;
+      1: occ_if.tst_shift <= 1'b1;
+      default: occ_if.tst_shift <= $urandom_range(99) < shift_density;
+    endcase
+  end
+
+  // a tester reset shorter than a tester cycle is seen here too
+  always @(negedge rst_tst_n) tester_reset_age = 0;
+
+  always @(negedge clk_tst) begin
+    int n;
+    bit want;
+    n = tester_rises;
+    want = shift_sampled[(n-1)%RING];
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (tester_seen[g][n%RING] && !want)
+        error($sformatf("group %0d tester pulse at tester edge %0d without tst_shift", g, n));
+      if (tester_seen[g][n%RING] && on_sys_sampled[n%RING])
+        error($sformatf("group %0d tester pulse at tester edge %0d after on_sys", g, n));
+      if (steady_sampled[n%RING] && want && !tester_seen[g][n%RING])
+        error($sformatf("group %0d: no pulse at tester edge %0d after tst_shift", g, n));
+      if (g == 0 && want && steady_sampled[n%RING]) begin
+        tester_expected++;
+        if (tester_seen[g][n%RING]) tester_matched++;
+      end
+      if (g == 0 && tester_seen[g][n%RING] && !steady_sampled[n%RING]) tester_late++;
+      tester_seen[g][n%RING] = 0;
+    end
+  end
+
+  // the two gated clocks inside the mux never overlap, and the smallest gap between them is kept
+  realtime mux_a_fall;
+  realtime mux_b_fall;
+  realtime mux_gap_min;
+  initial begin
+    mux_a_fall  = -1;
+    mux_b_fall  = -1;
+    mux_gap_min = -1;
+  end
+
+  always @(negedge dut.u_mux.clock_a_gated) mux_a_fall = $realtime;
+  always @(negedge dut.u_mux.clock_b_gated) mux_b_fall = $realtime;
+
+  always @(posedge dut.u_mux.clock_a_gated) begin
+    if (dut.u_mux.clock_b_gated) error("clk_sys and clk_tst gates open together in the mux");
+    if (mux_b_fall >= 0 && mux_b_fall > mux_a_fall &&
+        (mux_gap_min < 0 || $realtime - mux_b_fall < mux_gap_min))
+      mux_gap_min = $realtime - mux_b_fall;
+  end
+
+  always @(posedge dut.u_mux.clock_b_gated) begin
+    if (dut.u_mux.clock_a_gated) error("clk_sys and clk_tst gates open together in the mux");
+    if (mux_a_fall >= 0 && mux_a_fall > mux_b_fall &&
+        (mux_gap_min < 0 || $realtime - mux_a_fall < mux_gap_min))
+      mux_gap_min = $realtime - mux_a_fall;
   end
 
   // stimulus
@@ -401,21 +490,29 @@ module occ_tb;
       error($sformatf("ate_on_tst not %0b within %0d cycles of ate_sel_tst", select, limit));
   endtask
 
-  // the tester half runs from the shift request while the tester clock is selected
+  task automatic wait_on_sys(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!occ_if.on_sys && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (!occ_if.on_sys) error($sformatf("on_sys not set within %0d cycles", limit));
+  endtask
+
+  // shifts on the tester clock while it is selected, functional clock in between
   task automatic test_mux_switch();
     tester_running = 1;
     repeat (10) tick();
     for (int n = 0; n < 12; n++) begin
-      occ_if.func  = 0;
-      occ_if.shift = 1;
+      occ_if.func = 0;
       tick();
-      compare_enable = 0;
+      shift_mode = 1;
       select_tester(1, 40);
       repeat ($urandom_range(4, 60)) tick();
+      shift_mode = 0;
       select_tester(0, 40);
-      repeat (4) tick();
-      compare_enable = 1;
-      occ_if.shift = 0;
+      wait_on_sys(40);
       occ_if.func = 1;
       repeat ($urandom_range(4, 30)) tick();
     end
@@ -439,10 +536,9 @@ module occ_tb;
       int unsigned waited;
       int unsigned tester_before[NUM_GROUPS];
       int unsigned system_before[NUM_GROUPS];
-      occ_if.func  = 0;
-      occ_if.shift = 1;
+      occ_if.func = 0;
+      shift_mode  = 1;
       tick();
-      compare_enable = 0;
       select_tester(1, switch_limit);
       system_before = system_pulses;
 
@@ -489,15 +585,13 @@ module occ_tb;
       repeat ($urandom_range(0, 2 * SLOW_TST_HALF / SYS_PERIOD)) tick();
       if (n % 2) begin
         occ_if.stop = 1;
-        occ_if.shift = 0;
         occ_if.ate_sel_tst = 0;
         tick();
         occ_if.stop = 0;
       end
       select_tester(0, switch_limit);
-      repeat (4) tick();
-      compare_enable = 1;
-      occ_if.shift = 0;
+      wait_on_sys(switch_limit);
+      shift_mode  = 0;
       occ_if.func = 1;
       repeat ($urandom_range(4, 30)) tick();
     end
@@ -514,10 +608,9 @@ module occ_tb;
       int unsigned tester_before;
       realtime parked_rise;
       occ_if.func = 0;
-      occ_if.shift = 1;
+      shift_mode = 1;
       tester_running = 1;
       repeat (4) tick();
-      compare_enable = 0;
       select_tester(1, 40);
       repeat ($urandom_range(6, 40)) tick();
       @(negedge clk_tst);
@@ -525,18 +618,17 @@ module occ_tb;
       parked_rise = last_tester_rise;
       repeat ($urandom_range(0, 10)) tick();
 
-      // forced deselect
+      // forced deselect, tst_shift still high
       occ_if.stop = 1;
-      occ_if.shift = 0;
       occ_if.ate_sel_tst = 0;
       tick();
       occ_if.stop = 0;
       select_tester(0, STOP_CYCLES + 40);
       if (on_tst_fall - parked_rise < STOP_CYCLES * SYS_PERIOD)
-        error($sformatf("tester clock declared stopped %0t after its last edge", on_tst_fall - parked_rise));
-      repeat (3) tick();
-      compare_enable = 1;
-      occ_if.func = 1;
+        error($sformatf(
+              "tester clock declared stopped %0t after its last edge", on_tst_fall - parked_rise));
+      wait_on_sys(40);
+      occ_if.func   = 1;
       tester_before = tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3];
       repeat ($urandom_range(0, 30)) tick();
       tester_running = 1;
@@ -544,6 +636,7 @@ module occ_tb;
       if (tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3] != tester_before)
         error("tester pulse reached dom_clk after the forced deselect");
       if (occ_if.ate_on_tst) error("ate_on_tst set again after the tester clock restarted");
+      shift_mode = 0;
     end
   endtask
 
@@ -587,6 +680,450 @@ module occ_tb;
     end
   endtask
 
+  // latency figures, in clk_sys edges
+  int unsigned stat_min  [string];
+  int unsigned stat_max  [string];
+  int unsigned stat_count[string];
+
+  task automatic note(input string name, input int unsigned value);
+    if (!stat_count.exists(name)) begin
+      stat_min[name]   = value;
+      stat_max[name]   = value;
+      stat_count[name] = 0;
+    end
+    if (value < stat_min[name]) stat_min[name] = value;
+    if (value > stat_max[name]) stat_max[name] = value;
+    stat_count[name]++;
+  endtask
+
+  // first clk_sys edge after a time
+  function automatic int edge_after(input realtime t);
+    return int'((longint'(t) - SYS_LOW) / SYS_PERIOD) + 1;
+  endfunction
+
+  // The abort budget is 24 cycles from the APB write to the isolation release at x0 + 10.
+  // ate_sel_tst falls about 2 edges after the write, so the switch may take 11 edges.
+  localparam int unsigned ABORT_SWITCH_LIMIT = 11;
+
+  // a 32 MHz tester clock whose phase drifts against clk_sys through the test
+  task automatic drifting_tester();
+    tester_half = TST_HALF - 30 + $urandom_range(60);
+    tester_running = 1;
+    repeat (10) tick();
+  endtask
+
+  // clear ate_sel_tst after edge s, return the first edge counted from s that samples on_sys
+  task automatic deselect_timed(output int unsigned latency, input int unsigned limit);
+    int unsigned start;
+    start = edge_count;
+    occ_if.ate_sel_tst = 0;
+    while (!occ_if.on_sys && edge_count - start < limit) tick();
+    latency = edge_count + 1 - start;
+    if (!occ_if.on_sys) error($sformatf("on_sys not set within %0d cycles", limit));
+  endtask
+
+  task automatic select_timed(output int unsigned latency, input int unsigned limit);
+    int unsigned start;
+    start = edge_count;
+    occ_if.ate_sel_tst = 1;
+    while (!occ_if.ate_on_tst && edge_count - start < limit) tick();
+    latency = edge_count + 1 - start;
+    if (!occ_if.ate_on_tst) error($sformatf("ate_on_tst not set within %0d cycles", limit));
+  endtask
+
+  // tst_shift ends on a tester edge, as the framer's does
+  task automatic end_tester_shift();
+    shift_mode = 0;
+    @(posedge clk_tst);
+    repeat ($urandom_range(1, 3)) tick();
+  endtask
+
+  // the window that the sequencer runs once on_sys is seen: train at a+3, ate_sel_tst after a+W
+  task automatic ate_capture_window();
+    int unsigned window;
+    window = wtn_pkg::capture_window(ctrl_if.cfg.capture);
+    tick();
+    tick();
+    occ_if.capture = 1;
+    tick();
+    occ_if.capture = 0;
+    repeat (window - 2) tick();
+  endtask
+
+  task automatic leave_tester(input int unsigned limit);
+    int unsigned latency;
+    shift_mode = 0;
+    deselect_timed(latency, limit);
+    tick();
+    occ_if.func = 1;
+    repeat ($urandom_range(3, 12)) tick();
+    occ_if.func = 0;
+    tick();
+  endtask
+
+  int unsigned stall_check;
+  always @(posedge clk_sys) begin
+    if (stall_check != 0 && (!occ_if.ate_on_tst || occ_if.on_sys))
+      error("the mux left the tester clock while ate_sel_tst was high");
+  end
+
+  // tst_shift patterns of every density, the mux switched back and forth
+  task automatic test_tst_shift();
+    int unsigned latency;
+    drifting_tester();
+    for (int n = 0; n < 40; n++) begin
+      select_timed(latency, 40);
+      shift_density = $urandom_range(100);
+      shift_mode = n % 4 == 0 ? 1 : 2;
+      repeat ($urandom_range(4, 120)) tick();
+      if (n % 2) end_tester_shift();
+      deselect_timed(latency, 40);
+      shift_mode = 0;
+      tick();
+      occ_if.func = 1;
+      repeat ($urandom_range(1, 6)) tick();
+      occ_if.func = 0;
+      tick();
+    end
+    $display("tester edges with tst_shift %0d, pulses matched %0d, pulses while switching %0d",
+             tester_expected, tester_matched, tester_late);
+    if (tester_expected == 0 || tester_matched != tester_expected)
+      error("tester pulses do not match tst_shift");
+  endtask
+
+  // capture round trip with every CFG_CAPTURE shape
+  task automatic test_capture_switch();
+    int unsigned  out_latency;
+    int unsigned  back_latency;
+    cfg_capture_t capture;
+    drifting_tester();
+    select_timed(out_latency, 40);
+    for (int stagger = 0; stagger < 2; stagger++) begin
+      for (int mask = 0; mask < 15; mask++) begin
+        for (int pulses = 1; pulses <= MAX_PULSES; pulses++) begin
+          int unsigned window;
+          capture = '0;
+          capture.stagger = 1'(stagger);
+          capture.group_mask = 4'(mask);
+          for (int g = 0; g < NUM_GROUPS; g++)
+          capture.pulses[g] = 4'((pulses + g) % MAX_PULSES + 1);
+          if ((mask + pulses) % 5 == 0) capture = random_capture();
+          configure(capture);
+          window = wtn_pkg::capture_window(capture);
+          shift_mode = 1;
+          repeat ($urandom_range(2, 40)) tick();
+          end_tester_shift();
+          deselect_timed(out_latency, 40);
+          ate_capture_window();
+          select_timed(back_latency, 40);
+          note("capture switch to clk_sys", out_latency);
+          note("capture switch back to clk_tst", back_latency);
+          note($sformatf("capture round trip, W = %0d", window),
+               out_latency + window + back_latency);
+        end
+      end
+    end
+    leave_tester(40);
+    if (trains != 120) error($sformatf("%0d capture trains, expected 120", trains));
+  endtask
+
+  // the session ends while the tester clock runs, in every tester phase
+  task automatic test_abort_running();
+    int unsigned latency;
+    string name[5] = '{
+        "abort in shift",
+        "abort in mask load and warm-up",
+        "abort in the switch to clk_sys",
+        "abort in the switch back to clk_tst",
+        "abort right after ate_on_tst"
+    };
+    drifting_tester();
+    for (int n = 0; n < 400; n++) begin
+      int unsigned phase;
+      int unsigned start;
+      phase = n % 5;
+      configure(random_capture());
+      select_timed(latency, 40);
+      shift_density = $urandom_range(100);
+      shift_mode = phase == 0 ? 1 : 2;
+      repeat ($urandom_range(0, 30)) tick();
+      case (phase)
+        2: begin
+          // the capture deselect is running when the abort arrives
+          end_tester_shift();
+          occ_if.ate_sel_tst = 0;
+          repeat ($urandom_range(0, 10)) tick();
+        end
+        3, 4: begin
+          end_tester_shift();
+          deselect_timed(latency, 40);
+          ate_capture_window();
+          occ_if.ate_sel_tst = 1;
+          if (phase == 3) repeat ($urandom_range(0, 9)) tick();
+          else while (!occ_if.ate_on_tst) tick();
+        end
+        default: ;
+      endcase
+      start = edge_count;
+      deselect_timed(latency, 40);
+      note(name[phase], latency);
+      if (latency > ABORT_SWITCH_LIMIT)
+        error($sformatf(
+              "%s: on_sys %0d edges after ate_sel_tst fell, limit %0d",
+              name[phase],
+              latency,
+              ABORT_SWITCH_LIMIT
+              ));
+      shift_mode = 0;
+      tick();
+      occ_if.func = 1;
+      repeat ($urandom_range(3, 12)) tick();
+      occ_if.func = 0;
+      tick();
+    end
+  endtask
+
+  // ate_sel_tst falls at every offset of an unfinished switch to the tester clock
+  task automatic test_cancel_sweep();
+    int unsigned latency;
+    drifting_tester();
+    for (int n = 0; n < 600; n++) begin
+      int unsigned offset;
+      offset = n % 12;
+      occ_if.func = 1;
+      repeat ($urandom_range(2, 5)) tick();
+      occ_if.func = 0;
+      shift_mode  = n % 2;
+      tick();
+      occ_if.ate_sel_tst = 1;
+      repeat (offset) tick();
+      deselect_timed(latency, 40);
+      note($sformatf("cancel %0d edges after ate_sel_tst rose", offset), latency);
+      if (latency > ABORT_SWITCH_LIMIT)
+        error($sformatf(
+              "cancel after %0d edges: on_sys %0d edges after ate_sel_tst fell", offset, latency));
+    end
+    occ_if.func = 1;
+    repeat (4) tick();
+  endtask
+
+  // a short tester reset in the tester phase, with ate_sel_tst falling around its end
+  task automatic test_tester_reset();
+    int unsigned latency;
+    drifting_tester();
+    for (int n = 0; n < 200; n++) begin
+      int unsigned hold;
+      int unsigned lag;
+      select_timed(latency, 40);
+      shift_density = $urandom_range(100);
+      shift_mode = 2;
+      repeat ($urandom_range(2, 20)) tick();
+      hold = $urandom_range(1, 8);
+      lag  = $urandom_range(0, hold + 4);
+      #($urandom_range(SYS_PERIOD - 2));
+      fork
+        begin
+          rst_tst_n = 0;
+          #(hold * SYS_PERIOD);
+          rst_tst_n = 1;
+        end
+        begin
+          tick();
+          repeat (lag) tick();
+          occ_if.ate_sel_tst = 0;
+        end
+      join
+      wait_on_sys(60);
+      shift_mode = 0;
+      tick();
+      occ_if.func = 1;
+      repeat ($urandom_range(4, 12)) tick();
+      occ_if.func = 0;
+      tick();
+    end
+  endtask
+
+  // the session ends on a parked tester clock, which restarts afterwards
+  task automatic test_abort_parked();
+    int unsigned latency;
+    string name[4] = '{
+        "parked abort in shift",
+        "parked abort in the switch back to clk_tst",
+        "abort on a clock parked for 40 cycles",
+        "abort in shift, clock parked 0 to 4 cycles later"
+    };
+    drifting_tester();
+    for (int n = 0; n < 120; n++) begin
+      int unsigned phase;
+      int unsigned tester_before;
+      phase = n % 4;
+      tester_running = 1;
+      select_timed(latency, 40);
+      shift_mode = 1;
+      repeat ($urandom_range(2, 30)) tick();
+      if (phase == 1) begin
+        end_tester_shift();
+        deselect_timed(latency, 40);
+        ate_capture_window();
+        occ_if.ate_sel_tst = 1;
+        repeat ($urandom_range(0, 9)) tick();
+      end
+      if (phase == 3) begin
+        fork
+          deselect_timed(latency, 60);
+          begin
+            repeat ($urandom_range(0, 4)) tick();
+            @(negedge clk_tst);
+            tester_running = 0;
+          end
+        join
+      end else begin
+        @(negedge clk_tst);
+        tester_running = 0;
+        tick();
+        repeat (phase == 2 ? 40 : $urandom_range(0, 4)) tick();
+        deselect_timed(latency, 60);
+      end
+      note(name[phase], latency);
+      if (phase != 2)
+        note("forced switch, on_sys after the last tester edge", edge_count + 1 - edge_after(
+             last_tester_rise));
+      repeat (2) tick();
+      occ_if.func   = 1;
+      tester_before = tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3];
+      repeat ($urandom_range(0, 20)) tick();
+      tester_running = 1;
+      repeat (60) tick();
+      if (tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3] != tester_before)
+        error("tester pulse reached dom_clk after the forced deselect");
+      if (occ_if.ate_on_tst) error("ate_on_tst set again after the tester clock restarted");
+      shift_mode  = 0;
+      occ_if.func = 0;
+      tick();
+    end
+  endtask
+
+  // the tester stops clk_tst in mid-shift and resumes: no switch, one pulse per tst_shift
+  task automatic test_tester_pause();
+    int unsigned latency;
+    int unsigned expected_before;
+    drifting_tester();
+    for (int n = 0; n < 6; n++) begin
+      select_timed(latency, 40);
+      shift_density = 70;
+      shift_mode = n % 2 ? 1 : 2;
+      stall_check = 1;
+      expected_before = tester_expected;
+      for (int k = 0; k < 12; k++) begin
+        repeat ($urandom_range(2, 30)) tick();
+        @(negedge clk_tst);
+        tester_running = 0;
+        repeat ($urandom_range(1, 3 * STOP_CYCLES)) tick();
+        tester_running = 1;
+      end
+      repeat (20) tick();
+      stall_check = 0;
+      if (tester_expected == expected_before) error("no tester pulse around the pauses");
+      leave_tester(40);
+    end
+    $display("tester edges with tst_shift %0d, pulses matched %0d, pulses while switching %0d",
+             tester_expected, tester_matched, tester_late);
+    if (tester_matched != tester_expected) error("tester pulses do not match tst_shift");
+  endtask
+
+  // system reset while the tester clock owns the domain, running or parked
+  bit reset_watch;
+  bit reset_pulse [int];
+  always @(posedge dom_clk[0]) begin
+    if (reset_watch && clk_sys && edge_of($realtime) >= 0) reset_pulse[edge_of($realtime)] = 1;
+  end
+
+  task automatic test_reset_tester();
+    int unsigned latency;
+    string name[3] = '{
+        "system reset, clk_tst running",
+        "system reset, clk_tst parked 0 to 6 cycles before",
+        "system reset, clk_tst parked 30 cycles before"
+    };
+    drifting_tester();
+    for (int n = 0; n < 60; n++) begin
+      int unsigned phase;
+      int unsigned hold;
+      int unsigned first_edge;
+      int unsigned last_edge;
+      int first_pulse;
+      phase = n % 3;
+      tester_running = 1;
+      select_timed(latency, 40);
+      shift_density = $urandom_range(100);
+      shift_mode = 2;
+      repeat ($urandom_range(2, 30)) tick();
+      if (phase != 0) begin
+        @(negedge clk_tst);
+        tester_running = 0;
+        tick();
+        repeat (phase == 2 ? 30 : $urandom_range(0, 6)) tick();
+      end
+
+      // rst is sampled first at edge first_edge and last at last_edge
+      compare_enable = 0;
+      hold = phase == 0 ? $urandom_range(2, 30) : $urandom_range(STOP_CYCLES + 8, 40);
+      reset_pulse.delete();
+      reset_watch = 1;
+      rst = 1;
+      occ_if.ate_sel_tst = 0;
+      first_edge = edge_count + 1;
+      repeat (hold) tick();
+      rst = 0;
+      occ_if.func = 1;
+      last_edge = edge_count;
+      repeat (ABORT_SWITCH_LIMIT + 2) tick();
+      reset_watch = 0;
+
+      // free-running from the first pulse to the edge after the reset
+      first_pulse = -1;
+      for (int e = first_edge; e <= last_edge + ABORT_SWITCH_LIMIT + 2; e++)
+      if (reset_pulse.exists(e)) begin
+        first_pulse = e;
+        break;
+      end
+      if (first_pulse < 0) begin
+        error($sformatf("%s: no clk_sys pulse after a reset of %0d cycles", name[phase], hold));
+      end else begin
+        note(name[phase], first_pulse - first_edge);
+        if (phase == 1)
+          note("system reset, first pulse after the last tester edge", first_pulse - edge_after(
+               last_tester_rise));
+        for (int e = first_pulse; e <= last_edge + ABORT_SWITCH_LIMIT + 2; e++)
+        if (!reset_pulse.exists(e))
+          error($sformatf(
+                "%s: no pulse at edge %0d, reset from edge %0d to %0d, first pulse %0d",
+                name[phase],
+                e,
+                first_edge,
+                last_edge,
+                first_pulse
+                ));
+        if (phase == 0 && first_pulse - first_edge > ABORT_SWITCH_LIMIT)
+          error($sformatf(
+                "%s: first pulse %0d edges after the reset", name[phase], first_pulse - first_edge
+                ));
+        if (phase == 2 && first_pulse != first_edge + 1)
+          error($sformatf(
+                "%s: first pulse %0d edges after the reset", name[phase], first_pulse - first_edge
+                ));
+      end
+      wait_on_sys(40);
+      tick();
+      compare_enable = 1;
+      shift_mode = 0;
+      tester_running = 1;
+      repeat ($urandom_range(20, 40)) tick();
+      occ_if.func = 0;
+      tick();
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
@@ -596,6 +1133,11 @@ module occ_tb;
     trains_busy_seen = 0;
     tester_half = TST_HALF;
     tester_rises = 0;
+    shift_mode = 0;
+    shift_density = 50;
+    occ_if.tst_shift = 0;
+    stall_check = 0;
+    reset_watch = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -629,6 +1171,14 @@ module occ_tb;
       "slow_tester": test_slow_tester();
       "random": test_random(1);
       "random_noreset": test_random(0);
+      "tst_shift": test_tst_shift();
+      "capture_switch": test_capture_switch();
+      "abort_running": test_abort_running();
+      "abort_parked": test_abort_parked();
+      "cancel_sweep": test_cancel_sweep();
+      "tester_reset": test_tester_reset();
+      "tester_pause": test_tester_pause();
+      "reset_tester": test_reset_tester();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -640,6 +1190,12 @@ module occ_tb;
              compared_pulses[1], compared_pulses[2], compared_pulses[3], trains);
     if (compared_pulses[0] + compared_pulses[1] + compared_pulses[2] + compared_pulses[3] == 0)
       error("no pulse compared");
+    if (mux_gap_min >= 0)
+      $display("smallest gap between the two clocks in the mux: %0t ps", mux_gap_min);
+    foreach (stat_count[name])
+    $display(
+        "%s: min %0d max %0d edges over %0d", name, stat_min[name], stat_max[name], stat_count[name]
+    );
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
