@@ -1,0 +1,747 @@
+`timescale 1ps / 1ps
+
+module ate_tb;
+  import wtn_pkg::*;
+  import wtn_tables_pkg::*;
+
+  // clk_sys edges fall on odd and clk_tst edges on even picoseconds, so they never coincide
+  localparam int unsigned SYS_HALF = 7813;
+  localparam int unsigned SYS_PERIOD = 2 * SYS_HALF;
+  localparam int unsigned TST_HALF_MIN = 14000;
+  localparam int unsigned TST_HALF_SPREAD = 1500;
+  localparam int unsigned TST_HALF_NOMINAL = 15630;
+  localparam int unsigned STOP_POLL = 1000;
+  localparam int unsigned END_DELAY = 40;
+
+  logic clk_sys;
+  logic clk_tst;
+  logic rst;
+  logic rst_tst_n;
+  logic tst_run;
+  logic [ATE_CHANNELS-1:0] ate_si;
+  logic [ATE_CHANNELS-1:0] ate_so;
+  logic [NUM_CHAINS-1:0] dom_so;
+  logic [NUM_CHAINS-1:0] scan_in;
+  logic [NUM_CHAINS-1:0] ate_mask;
+
+  wtn_ate_if ate_if ();
+  wtn_mask_if mask_if ();
+  wtn_occ_if occ_if ();
+
+  assign mask_if.ate_mask   = ate_mask;
+  assign mask_if.chain_mask = '0;
+
+  wtn_ate u_ate (
+      .clk_sys  (clk_sys),
+      .rst      (rst),
+      .clk_tst  (clk_tst),
+      .rst_tst_n(rst_tst_n),
+      .ate_if   (ate_if),
+      .mask_if  (mask_if),
+      .occ_if   (occ_if),
+      .ate_si   (ate_si),
+      .ate_so   (ate_so),
+      .dom_so   (dom_so),
+      .scan_in  (scan_in)
+  );
+
+  int unsigned tst_half;
+  string test_name;
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned checks;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40) $display("[%0t] error: %s", $time, text);
+  endtask
+
+  // clocks
+  initial begin
+    clk_sys = 1'b0;
+    forever begin
+      #SYS_HALF clk_sys = 1'b1;
+      #SYS_HALF clk_sys = 1'b0;
+    end
+  end
+
+  // the tester parks clk_tst low while tst_run is clear
+  int unsigned tst_offset;
+  initial begin
+    clk_tst = 1'b0;
+    wait (tst_half != 0);
+    #(2 * tst_offset);
+    forever begin
+      #tst_half;
+      while (!tst_run) #STOP_POLL;
+      clk_tst = 1'b1;
+      #tst_half clk_tst = 1'b0;
+    end
+  end
+
+  // reference functions, from the framing rules of the specification
+  function automatic logic [LFSR_WIDTH-1:0] dec_step(input logic [LFSR_WIDTH-1:0] state,
+                                                     input logic [ATE_CHANNELS-1:0] channels);
+    logic [LFSR_WIDTH-1:0] next;
+    next = {state[62:0], state[63] ^ state[62] ^ state[60] ^ state[59]};
+    for (int k = 0; k < ATE_CHANNELS; k++) next[8*k] ^= channels[k];
+    return next;
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] dec_chains(input logic [LFSR_WIDTH-1:0] state);
+    logic [NUM_CHAINS-1:0] chains;
+    for (int i = 0; i < NUM_CHAINS; i++)
+    chains[i] = state[DEC_SHIFTER[i][0]] ^ state[DEC_SHIFTER[i][1]] ^ state[DEC_SHIFTER[i][2]];
+    return chains;
+  endfunction
+
+  // chains observed under one mask word (1 = observed)
+  function automatic logic [NUM_CHAINS-1:0] word_observe(input logic [31:0] word);
+    logic [NUM_CHAINS-1:0] observe;
+    int unsigned index;
+    observe = '1;
+    case (word[25:24])
+      2'd1: begin
+        for (int n = 0; n < 3; n++) begin
+          index = word[8*n+:8];
+          if (index < NUM_CHAINS) observe[index] = 1'b0;
+        end
+      end
+      2'd2: begin
+        observe = '0;
+        index   = word[7:0];
+        if (index < NUM_CHAINS) observe[index] = 1'b1;
+      end
+      default: ;
+    endcase
+    return observe;
+  endfunction
+
+  function automatic logic [ATE_CHANNELS-1:0] compact(input logic [NUM_CHAINS-1:0] so,
+                                                      input logic [NUM_CHAINS-1:0] observe);
+    logic [ATE_CHANNELS-1:0] channels;
+    channels = '0;
+    for (int i = 0; i < NUM_CHAINS; i++) if (observe[i]) channels[i%ATE_CHANNELS] ^= so[i];
+    return channels;
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] random_chains();
+    logic [NUM_CHAINS-1:0] bits;
+    for (int n = 0; n < NUM_CHAINS; n += 32) bits[n+:32] = $urandom();
+    return bits;
+  endfunction
+
+  // session configuration
+  int warmup;
+  int chain_len;
+  int k;
+  int patterns;
+  int period_len;
+  logic [31:0] mask_word[];
+
+  // tester reference
+  int n;
+  longint edge_time[int];
+  logic [ATE_CHANNELS-1:0] si_at[int];
+  logic [NUM_CHAINS-1:0] so_at[int];
+  bit started;
+  int start_edge;
+  int c;
+  int period_limit;
+  bit limit_from_overrun;
+  bit junk_start;
+  int code_from;
+  int code_to;
+  int quiet_until;
+  longint running_grace;
+  logic [LFSR_WIDTH-1:0] dec_state;
+  logic [31:0] word_now;
+  logic [NUM_CHAINS-1:0] observe_at[int];
+  int last_pulse_edge[int];
+  int unsigned pulses_checked;
+  int unsigned so_nonzero;
+
+  function automatic int period_of(input int e);
+    return (e - c - 1) / period_len;
+  endfunction
+
+  function automatic int offset_of(input int e);
+    return (e - c - 1) % period_len;
+  endfunction
+
+  // edge e samples ate_si for a shift
+  function automatic bit shift_edge(input int e);
+    int o;
+    if (!started || e <= c || period_of(e) > period_limit) return 0;
+    o = offset_of(e);
+    return o >= 4 + warmup && o < 4 + warmup + chain_len;
+  endfunction
+
+  // edge e samples ate_si for the decompressor
+  function automatic bit step_edge(input int e);
+    int o;
+    if (!started || e <= c || period_of(e) > period_limit) return 0;
+    o = offset_of(e);
+    return o >= 4 && o < 4 + warmup + chain_len;
+  endfunction
+
+  function automatic bit mask_edge(input int e);
+    if (!started || e <= c || period_of(e) > period_limit) return 0;
+    return offset_of(e) < 4;
+  endfunction
+
+  // per tester edge: check what edge n set, then drive what edge n+1 samples
+  always @(posedge clk_tst) begin
+    n++;
+    edge_time[n] = $time;
+  end
+
+  always @(negedge clk_tst) begin
+    check_edge(n);
+    drive_edge(n + 1);
+  end
+
+  task automatic check_edge(input int e);
+    logic [ATE_CHANNELS-1:0] expected_so;
+    int p;
+    int o;
+    if (started && e > c && period_of(e) <= period_limit) begin
+      p = period_of(e);
+      o = offset_of(e);
+      if (o == 0) dec_state = '0;
+      if (o < 4) word_now[8*o+:8] = si_at[e];
+      if (o == 3) observe_at[p] = word_observe(word_now) & ~ate_mask;
+      if (step_edge(e)) dec_state = dec_step(dec_state, si_at[e]);
+      if (o == 3 + warmup + chain_len) last_pulse_edge[p] = e + 1;
+    end
+    if (e <= quiet_until) return;
+    checks++;
+
+    if (occ_if.tst_shift !== shift_edge(e + 1))
+      error($sformatf("edge %0d: tst_shift %b, expected %b", e, occ_if.tst_shift, shift_edge(e + 1)
+            ));
+
+    if (shift_edge(e)) begin
+      if (scan_in !== dec_chains(dec_state))
+        error($sformatf(
+              "edge %0d, period %0d, offset %0d: scan_in differs", e, period_of(e), offset_of(e)));
+      pulses_checked++;
+    end
+
+    expected_so = '0;
+    if (shift_edge(e - 1)) expected_so = compact(so_at[e], observe_at[period_of(e-1)]);
+    if (ate_so !== expected_so)
+      error($sformatf("edge %0d: ate_so %h, expected %h", e, ate_so, expected_so));
+    if (expected_so != '0) so_nonzero++;
+  endtask
+
+  task automatic drive_edge(input int e);
+    logic [ATE_CHANNELS-1:0] value;
+    int p;
+    int o;
+    // idle bytes: near misses of the start code, and the code itself where it must be ignored
+    case ($urandom_range(
+        3
+    ))
+      0: value = ATE_START_CODE ^ ATE_CHANNELS'(1 << $urandom_range(ATE_CHANNELS - 1));
+      1: value = junk_start ? ATE_START_CODE : ~ATE_START_CODE;
+      default: value = ATE_CHANNELS'($urandom());
+    endcase
+    if (!junk_start && value == ATE_START_CODE) value = ATE_START_CODE ^ 8'h01;
+    if (e >= code_from && e <= code_to) value = ATE_START_CODE;
+    if (!started && e == start_edge) value = ATE_START_CODE;
+    if (mask_edge(e)) begin
+      p = period_of(e);
+      o = offset_of(e);
+      value = mask_word[p][8*o+:8];
+    end
+    si_at[e] = value;
+    so_at[e] = random_chains();
+    ate_si <= value;
+    dom_so <= so_at[e];
+    if (!started && e == start_edge) begin
+      started = 1;
+      c = e;
+    end
+  endtask
+
+  // system side of wtn_ate_if
+  longint sys_cycle;
+  int unsigned ack_delay;
+  int drop_request;
+  longint ack_due[$];
+  int requests;
+  longint request_time[int];
+  int unsigned done_count;
+  longint done_time;
+  int unsigned overrun_count;
+  longint overrun_time;
+  bit abort_now;
+  bit in_session;
+  bit end_pending;
+  longint end_at;
+  bit session_over;
+  longint running_rise;
+  longint ended_time;
+
+  always @(posedge clk_sys) begin
+    sys_cycle++;
+    if (rst) begin
+      ate_if.capture_ack <= 1'b0;
+      ate_if.ended <= 1'b0;
+      ate_if.entered <= 1'b0;
+      ate_if.scan_select <= 1'b0;
+    end else begin
+      if (ate_if.capture_req) begin
+        request_time[requests] = $time;
+        if (requests != drop_request) ack_due.push_back(sys_cycle + ack_delay);
+        requests++;
+      end
+      if (ate_if.done) begin
+        done_count++;
+        done_time = $time;
+      end
+      if (ate_if.overrun) begin
+        overrun_count++;
+        overrun_time = $time;
+        if (limit_from_overrun) period_limit = (n - c - 1 - (4 + warmup + chain_len)) / period_len;
+      end
+      if (ate_if.running && running_rise == 0) running_rise = $time;
+      if (ate_if.running && !started && $time > running_grace)
+        error("running without a start code");
+
+      ate_if.capture_ack <= 1'b0;
+      if (ack_due.size() > 0 && ack_due[0] == sys_cycle + 1) begin
+        void'(ack_due.pop_front());
+        ate_if.capture_ack <= 1'b1;
+      end
+
+      // the session ends on done, overrun, a tester reset or an abort
+      if (in_session && !end_pending &&
+          (ate_if.done || ate_if.overrun || ate_if.tst_reset || abort_now)) begin
+        end_pending = 1;
+        end_at = sys_cycle + END_DELAY;
+        ate_if.entered <= 1'b0;
+      end
+      ate_if.ended <= 1'b0;
+      if (end_pending && end_at == sys_cycle + 1) begin
+        ate_if.ended <= 1'b1;
+        ate_if.scan_select <= 1'b0;
+        end_pending  = 0;
+        in_session   = 0;
+        session_over = 1;
+        ended_time   = $time;
+      end
+    end
+  end
+
+  // tester cycles between two times
+  function automatic real tester_cycles(input longint from, input longint to);
+    return real'(to - from) / real'(2 * tst_half);
+  endfunction
+
+  task automatic sys_ticks(input int count);
+    repeat (count) @(posedge clk_sys);
+  endtask
+
+  task automatic tst_ticks(input int count);
+    repeat (count) @(negedge clk_tst);
+  endtask
+
+  // new configuration and mask words; mode 0 unless masks is set
+  task automatic configure(input int w, input int length, input int window, input int count,
+                           input bit masks);
+    comp_cfg_t cfg;
+    warmup = w;
+    chain_len = length;
+    k = window;
+    patterns = count;
+    period_len = 4 + warmup + chain_len + k;
+    mask_word = new[count + 1];
+    foreach (mask_word[p]) begin
+      mask_word[p] = $urandom();
+      if (!masks) mask_word[p][25:24] = $urandom_range(1) ? 2'd0 : 2'd3;
+      for (int b = 0; b < 3; b++) begin
+        case ($urandom_range(
+            7
+        ))
+          0: mask_word[p][8*b+:8] = 8'd255;
+          1: mask_word[p][8*b+:8] = 8'($urandom_range(254, 160));
+          2: mask_word[p][8*b+:8] = mask_word[p][7:0];
+          default: mask_word[p][8*b+:8] = 8'($urandom_range(NUM_CHAINS - 1));
+        endcase
+      end
+    end
+    cfg = '0;
+    cfg.start = 1'b1;
+    cfg.chain_len = LEN_W'(chain_len);
+    cfg.warmup = 4'(warmup);
+    cfg.k = 6'(k);
+    cfg.patterns = 16'(patterns);
+    ate_if.cfg = cfg;
+  endtask
+
+  // enter, send the start code arm_delay tester edges after the framer must be armed, and wait
+  // for the end
+  task automatic run_session(input int arm_delay);
+    int entered_edge;
+    requests = 0;
+    ack_due.delete();
+    done_count = 0;
+    overrun_count = 0;
+    running_rise = 0;
+    session_over = 0;
+    period_limit = patterns;
+    observe_at.delete();
+    last_pulse_edge.delete();
+    request_time.delete();
+    @(posedge clk_sys);
+    ate_if.entered <= 1'b1;
+    ate_if.scan_select <= 1'b1;
+    in_session = 1;
+    #1;
+    entered_edge = n;
+    start_edge   = entered_edge + 4 + arm_delay;
+    wait (session_over);
+    tst_ticks(8);
+    check_session_end();
+  endtask
+
+  task automatic check_session_end();
+    int expected_requests;
+    if (!started) return;
+    if (running_rise == 0) error("running never rose");
+    else if (running_rise < edge_time[c] || tester_cycles(edge_time[c], running_rise) > 3.0)
+      error($sformatf(
+            "running rose %.2f tester cycles after the start code edge",
+            tester_cycles(
+                edge_time[c], running_rise
+            )
+            ));
+    expected_requests = period_limit == patterns ? patterns : period_limit + 1;
+    if (requests != expected_requests)
+      error($sformatf("%0d capture requests, expected %0d", requests, expected_requests));
+    for (int p = 0; p < requests; p++) begin
+      if (!last_pulse_edge.exists(p) || request_time[p] < edge_time[last_pulse_edge[p]])
+        error($sformatf("capture request %0d before the last shift pulse", p));
+    end
+    if (period_limit == patterns) begin
+      if (done_count != 1) error($sformatf("%0d done strobes, expected 1", done_count));
+      else if (done_time < edge_time[last_pulse_edge[patterns]])
+        error("done before the last shift pulse");
+      if (overrun_count != 0) error("overrun in a session with every capture acknowledged");
+    end else begin
+      if (done_count != 0) error("done after an overrun");
+      if (overrun_count != 1) error($sformatf("%0d overrun strobes, expected 1", overrun_count));
+    end
+    if (ate_if.running) error("running still high after ended");
+    started = 0;
+    start_edge = -1;
+  endtask
+
+  // request latency: last shift pulse edge to capture_req, in tester cycles
+  real request_min;
+  real request_max;
+  task automatic note_request_latency();
+    real latency;
+    for (int p = 0; p < requests; p++) begin
+      if (!last_pulse_edge.exists(p)) continue;
+      latency = tester_cycles(edge_time[last_pulse_edge[p]], request_time[p]);
+      if (latency < request_min) request_min = latency;
+      if (latency > request_max) request_max = latency;
+    end
+  endtask
+
+  // tests
+  task automatic test_stream();
+    for (int s = 0; s < 4; s++) begin
+      configure($urandom_range(15), s == 3 ? MAX_CHAIN_LEN : $urandom_range(40, 1), $urandom_range(
+                24, 15), $urandom_range(6, 2), 0);
+      ate_mask = '0;
+      for (int m = 0; m < 6; m++) ate_mask[$urandom_range(NUM_CHAINS-1)] = 1'b1;
+      run_session($urandom_range(20));
+      note_request_latency();
+    end
+  endtask
+
+  task automatic test_masks();
+    for (int s = 0; s < 3; s++) begin
+      configure($urandom_range(3), $urandom_range(12, 1), 15, 12, 1);
+      // every mode, an unused index and an index above 159
+      for (int p = 0; p <= patterns; p++) mask_word[p][25:24] = 2'(p);
+      mask_word[1][7:0] = 8'd255;
+      mask_word[2][7:0] = 8'd200;
+      mask_word[5][15:8] = 8'd255;
+      ate_mask = s == 0 ? '0 : random_chains();
+      run_session($urandom_range(5));
+    end
+  endtask
+
+  task automatic test_start_code();
+    configure(2, 6, 16, 2, 0);
+    // start codes before arming are ignored
+    junk_start = 1;
+    start_edge = -1;
+    tst_ticks(200);
+    junk_start = 0;
+    // wrong codes after arming are ignored: the start code comes late
+    run_session($urandom_range(60, 20));
+    // start code on the last edge at which the framer must be armed
+    configure(0, 3, 15, 2, 0);
+    run_session(0);
+    // and after a session, again before arming
+    junk_start = 1;
+    tst_ticks(100);
+    junk_start = 0;
+  endtask
+
+  task automatic test_overrun();
+    for (int s = 0; s < 2; s++) begin
+      configure($urandom_range(4), $urandom_range(20, 1), 15, 5, 0);
+      drop_request = s == 0 ? 1 : 0;
+      fork
+        run_session(2);
+        begin
+          wait (started);
+          period_limit = drop_request;
+          // start codes while held are ignored
+          junk_start   = 1;
+        end
+      join
+      junk_start   = 0;
+      drop_request = -1;
+    end
+  endtask
+
+  task automatic test_clock_stop();
+    configure(3, 30, 16, 3, 0);
+    fork
+      run_session(3);
+      begin
+        // mid-shift of period 1 and in the capture window of period 1
+        wait (started && n == c + 1 + period_len + 4 + warmup + 10);
+        hold_check_stopped(60);
+        wait (n == c + 1 + period_len + 4 + warmup + chain_len + 2);
+        hold_check_stopped(50);
+      end
+    join
+  endtask
+
+  // stop clk_tst after a falling edge, check every output holds, then resume
+  task automatic hold_check_stopped(input int sys_cycles);
+    logic [ATE_CHANNELS-1:0] so_held;
+    logic [NUM_CHAINS-1:0] scan_held;
+    logic shift_held;
+    @(negedge clk_tst);
+    tst_run = 1'b0;
+    #(tst_half / 2);
+    so_held = ate_so;
+    scan_held = scan_in;
+    shift_held = occ_if.tst_shift;
+    repeat (sys_cycles) begin
+      @(posedge clk_sys);
+      if (ate_so !== so_held || scan_in !== scan_held || occ_if.tst_shift !== shift_held)
+        error("outputs changed while clk_tst was stopped");
+      checks++;
+    end
+    tst_run = 1'b1;
+  endtask
+
+  // the tester domain alone is reset in mid-shift, and a start code follows at once
+  task automatic test_tester_reset();
+    configure(1, 20, 16, 4, 0);
+    fork
+      run_session(1);
+      begin
+        int reset_edge;
+        wait (started && n == c + 1 + period_len + 4 + warmup + 7);
+        @(posedge clk_tst);
+        #(tst_half / 2);
+        rst_tst_n = 1'b0;
+        reset_edge = n;
+        // ate_so is 0 and the framer idle from the third edge that samples the reset
+        quiet_until = n + 2;
+        started = 0;
+        running_grace = $time + 4 * SYS_PERIOD;
+        fork
+          begin
+            tst_ticks(4);
+            if (!ate_if.tst_reset) error("tst_reset not high with rst_tst_n low");
+          end
+          begin
+            repeat (3) begin
+              @(posedge clk_sys);
+              if (ate_if.capture_req || ate_if.done || ate_if.overrun)
+                error("event while the tester domain is in reset");
+            end
+          end
+        join
+        // start codes from the first edge that samples rst_tst_n high are ignored, because the
+        // framer waits for the next session
+        @(posedge clk_tst);
+        #(tst_half / 2);
+        rst_tst_n = 1'b1;
+        code_from = n + 1;
+        code_to   = n + 4;
+        if (n - reset_edge < 3) error("reset shorter than planned");
+      end
+    join
+    junk_start = 0;
+    if (running_rise == 0) error("running never rose before the reset");
+    tst_ticks(20);
+    // a new session runs normally
+    configure(2, 8, 15, 3, 0);
+    run_session(3);
+  endtask
+
+  // a tester reset that no clk_tst edge samples clears the flags at once, and the framer is
+  // cleared by ended at its first edges after the clock restarts
+  task automatic test_tester_reset_stopped();
+    configure(1, 20, 16, 4, 0);
+    fork
+      run_session(1);
+      begin
+        wait (started && n == c + 1 + period_len + 4 + warmup + 7);
+        @(negedge clk_tst);
+        tst_run = 1'b0;
+        #(tst_half / 2);
+        rst_tst_n = 1'b0;
+        started = 0;
+        running_grace = $time + 4 * SYS_PERIOD;
+        sys_ticks(4);
+        if (!ate_if.tst_reset) error("tst_reset not high with rst_tst_n low");
+        if (ate_if.running) error("running not cleared with clk_tst stopped");
+        sys_ticks(4);
+        rst_tst_n = 1'b1;
+        wait (session_over);
+        sys_ticks(10);
+        quiet_until = n + 3;
+        junk_start = 1;
+        tst_run = 1'b1;
+      end
+    join
+    junk_start = 0;
+    configure(0, 6, 15, 2, 0);
+    run_session(2);
+  endtask
+
+  // ended in mid-shift resets the framer
+  task automatic test_ended_reset();
+    configure(0, 25, 16, 4, 0);
+    fork
+      run_session(2);
+      begin
+        wait (started && n == c + 1 + 2 * period_len + 4 + 12);
+        @(posedge clk_sys);
+        abort_now = 1;
+        @(posedge clk_sys);
+        abort_now = 0;
+        wait (session_over);
+        // the framer is idle no later than five tester edges after ended
+        quiet_until = n + 5;
+        started = 0;
+        running_grace = $time + 6 * 2 * tst_half;
+        junk_start = 1;
+      end
+    join
+    tst_ticks(30);
+    junk_start = 0;
+    configure(1, 5, 15, 2, 0);
+    run_session(0);
+  endtask
+
+  // capture round trip: the largest system-side delay that avoids an overrun at K
+  task automatic test_round_trip();
+    int unsigned last_clean;
+    int unsigned first_overrun;
+    real share;
+    cfg_capture_t capture;
+    capture = CFG_CAPTURE_RESET;
+    last_clean = 0;
+    first_overrun = 0;
+    limit_from_overrun = 1;
+    for (int delay = 16; delay <= 30; delay++) begin
+      configure(0, 4, int'(ate_k_min(capture)), 12, 0);
+      ack_delay = delay;
+      run_session(1);
+      note_request_latency();
+      if (overrun_count == 0 && first_overrun == 0) last_clean = delay;
+      if (overrun_count != 0 && first_overrun == 0) first_overrun = delay;
+    end
+    limit_from_overrun = 0;
+    ack_delay = 10;
+    share = real'(k) - real'(last_clean) * SYS_PERIOD / real'(2 * tst_half);
+    $display("round trip at K = K_MIN = %0d, clk_tst %0d ps, clk_sys %0d ps:", k, 2 * tst_half,
+             SYS_PERIOD);
+    $display("  capture_req to capture_ack: no overrun up to %0d clk_sys cycles, first overrun %0d",
+             last_clean, first_overrun);
+    $display("  framer share (request out, ack back): %.2f tester cycles", share);
+    if (last_clean == 0 || first_overrun == 0) error("no overrun threshold found in the sweep");
+  endtask
+
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    tst_half = TST_HALF_MIN + 2 * $urandom_range(TST_HALF_SPREAD);
+    // the round trip is measured at the specified 32 MHz, drifting slowly through every phase
+    if (test_name == "round_trip") tst_half = TST_HALF_NOMINAL;
+    tst_offset = $urandom_range(15000);
+    request_min = 1.0e9;
+    request_max = 0.0;
+    ack_delay = 10;
+    drop_request = -1;
+    start_edge = -1;
+    quiet_until = 0;
+    code_from = -1;
+    code_to = -1;
+    running_grace = 0;
+    junk_start = 0;
+    ate_mask = '0;
+    ate_if.cfg = '0;
+    rst = 1'b1;
+    rst_tst_n = 1'b0;
+    tst_run = 1'b1;
+    ate_si = '0;
+    dom_so = '0;
+    quiet_until = 4;
+    sys_ticks(8);
+    rst = 1'b0;
+    rst_tst_n = 1'b1;
+    sys_ticks(16);
+
+    case (test_name)
+      "stream": test_stream();
+      "masks": test_masks();
+      "start_code": test_start_code();
+      "overrun": test_overrun();
+      "clock_stop": test_clock_stop();
+      "tester_reset": test_tester_reset();
+      "tester_reset_stopped": test_tester_reset_stopped();
+      "ended_reset": test_ended_reset();
+      "round_trip": test_round_trip();
+      default: error($sformatf("unknown test %s", test_name));
+    endcase
+
+    tst_ticks(8);
+    if (request_max > 0.0)
+      $display(
+          "last shift pulse to capture_req: %.2f to %.2f tester cycles", request_min, request_max
+      );
+    $display("%0d edges checked, %0d shift pulses, %0d nonzero ate_so", checks, pulses_checked,
+             so_nonzero);
+    if (checks == 0 || pulses_checked == 0) error("nothing compared");
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(SYS_PERIOD) * 2000000);
+    $display("error: cycle watchdog");
+    $display("FAIL %s (cycle watchdog)", test_name);
+    $finish;
+  end
+
+endmodule
