@@ -75,6 +75,8 @@ module wtn_gold
   logic [INTERVAL_W:0] stream_count;
   logic [INTERVAL_W:0] stream_next;
   logic stream_pending;
+  logic stream_first_done;
+  logic stream_primed;
 
   // fetch engine
   engine_e engine_state;
@@ -330,6 +332,8 @@ module wtn_gold
       stream_slice <= '0;
       stream_count <= '0;
       stream_next <= '0;
+      stream_first_done <= 1'b0;
+      stream_primed <= 1'b0;
     end else begin
       // incoming words
       if (word_valid && word_index != record_last) begin
@@ -381,6 +385,8 @@ module wtn_gold
         stream_next <= '0;
         stream_count <= gold.int_start ? gold.int_count : '0;
         if (gold.int_start) stream_slice <= gold.int_slice;
+        stream_first_done <= 1'b0;
+        stream_primed <= gold.int_start && gold.int_count == '0;
       end else begin
         if (gold.int_consume && int_valid[int_head]) begin
           int_valid[int_head] <= 1'b0;
@@ -391,6 +397,9 @@ module wtn_gold
           int_valid[job_slot]  <= 1'b1;
           int_failed[job_slot] <= record_fail;
           if (record_fail) stream_next <= stream_count;
+          // a failed record ends the stream, so it primes it as well
+          stream_first_done <= 1'b1;
+          if (record_fail || stream_first_done || stream_count == 1) stream_primed <= 1'b1;
         end
       end
     end
@@ -406,8 +415,7 @@ module wtn_gold
 
   assign gold.int_ready = int_valid[int_head];
   assign gold.int_error = int_failed[int_head];
-  // placeholder until the diagnostic session is built
-  assign gold.int_primed = 1'b0;
+  assign gold.int_primed = stream_primed;
   assign gold.int_sig = int_buffer[int_head];
 
   assign gold.busy = (engine_state != ENGINE_IDLE) | set_pending | stream_pending;

@@ -118,9 +118,11 @@ module wtn_misr
   assign misr_if.signature     = misr;
   assign ctrl_if.misr_value    = misr;
 
-  // placeholder until the capture buffer is built
-  assign misr_if.capture_valid = 1'b0;
-  assign misr_if.capture_data  = '0;
+  // capture buffer feed, the word of every misr step
+  assign misr_if.capture_valid = step_pending;
+  assign misr_if.capture_data  = so_reg;
+
+  // the diagnosis unit selects the interval unloads itself
   // verilator lint_off UNUSEDSIGNAL
   logic capture_unused;
   assign capture_unused = misr_if.interval_unload;

@@ -23,7 +23,9 @@ module wtn_gold_chk
     input logic [NUM_CHAINS-1:0] rec_mask,
     input logic [LFSR_WIDTH-1:0] rec_golden,
     input logic int_start,
+    input logic [INTERVAL_W:0] int_count,
     input logic int_consume,
+    input logic int_primed,
     input logic int_ready,
     input logic int_error,
     input logic [LFSR_WIDTH-1:0] int_sig,
@@ -45,6 +47,12 @@ module wtn_gold_chk
   logic interval_armed;
   logic [31:0] interval_count;
   logic [31:0] interval_limit;
+  logic primed_armed;
+  logic [31:0] primed_window;
+  logic [31:0] interval_window;
+  logic primed_after_set;
+  logic interval_after_set;
+  logic [31:0] primed_count;
 
   // apb4 master protocol
   a_penable_in_transfer :
@@ -131,8 +139,11 @@ module wtn_gold_chk
   assert property (@(posedge clk) disable iff (rst) err_now |=> !err_now);
 
   // fetch budgets, counted from a request that finds the fetch engine idle
-  assign budget_limit   = (32'(otp_retries) + 1) * SET_WORDS * (32'(otp_timeout) + 2) + 16;
+  // a record set requested with the stream start is fetched ahead of it
+  assign budget_limit = (32'(otp_retries) + 1) * SET_WORDS * (32'(otp_timeout) + 2) + 16;
   assign interval_limit = (32'(otp_retries) + 1) * OTP_SIG_WORDS * (32'(otp_timeout) + 2) + 16;
+  assign interval_window = interval_limit + (interval_after_set ? budget_limit : '0);
+  assign primed_window = 2 * interval_limit + (primed_after_set ? budget_limit : '0);
 
   always_ff @(posedge clk) begin
     if (rst || cancel) begin
@@ -151,14 +162,44 @@ module wtn_gold_chk
     if (rst || cancel) begin
       interval_armed <= 1'b0;
       interval_count <= '0;
+      interval_after_set <= 1'b0;
     end else if (int_start && !busy) begin
-      interval_armed <= 1'b1;
+      interval_armed <= int_count != '0;
       interval_count <= 32'd1;
+      interval_after_set <= fetch;
     end else if (interval_armed) begin
       interval_armed <= !int_ready;
       interval_count <= interval_count + 1;
     end
   end
+
+  // the first two interval records, from a start that finds the engine idle
+  always_ff @(posedge clk) begin
+    if (rst || cancel) begin
+      primed_armed <= 1'b0;
+      primed_count <= '0;
+      primed_after_set <= 1'b0;
+    end else if (int_start && !busy) begin
+      primed_armed <= int_count != '0;
+      primed_count <= 32'd1;
+      primed_after_set <= fetch;
+    end else if (primed_armed) begin
+      primed_armed <= !int_primed;
+      primed_count <= primed_count + 1;
+    end
+  end
+
+  a_primed_budget :
+  assert property (@(posedge clk) disable iff (rst || cancel || int_start)
+      primed_armed |-> int_primed || primed_count < primed_window);
+
+  a_primed_held :
+  assert property (@(posedge clk) disable iff (rst)
+      int_primed && !int_start && !cancel |=> int_primed);
+
+  a_empty_stream_primed :
+  assert property (@(posedge clk) disable iff (rst)
+      int_start && int_count == '0 && !cancel |=> int_primed);
 
   a_record_set_budget :
   assert property (@(posedge clk) disable iff (rst || cancel)
@@ -166,7 +207,7 @@ module wtn_gold_chk
 
   a_interval_budget :
   assert property (@(posedge clk) disable iff (rst || cancel || int_start)
-      interval_armed |-> int_ready || interval_count < interval_limit);
+      interval_armed |-> int_ready || interval_count < interval_window);
 
   c_retry_success :
   cover property (@(posedge clk) disable iff (rst) rec_ready && !rec_error && $rose(rec_ready));
@@ -198,6 +239,8 @@ bind wtn_gold wtn_gold_chk u_gold_chk (
     .rec_mask   (gold.rec_mask),
     .rec_golden (gold.rec_golden),
     .int_start  (gold.int_start),
+    .int_count  (gold.int_count),
+    .int_primed (gold.int_primed),
     .int_consume(gold.int_consume),
     .int_ready  (gold.int_ready),
     .int_error  (gold.int_error),

@@ -19,7 +19,9 @@ module wtn_misr_chk
     input logic interval_fail,
     input logic [LFSR_WIDTH-1:0] signature,
     input logic [LFSR_WIDTH-1:0] snapshot,
-    input logic [LFSR_WIDTH-1:0] misr_value
+    input logic [LFSR_WIDTH-1:0] misr_value,
+    input logic capture_valid,
+    input logic [NUM_CHAINS-1:0] capture_data
 );
 
   logic [LFSR_WIDTH-1:0] golden_loaded;
@@ -108,6 +110,13 @@ module wtn_misr_chk
   a_interval_fail_qualified :
   assert property (interval_fail |-> interval_done);
 
+  // capture feed: the word of each misr step, one cycle after its unload strobe
+  a_capture_timing :
+  assert property (capture_valid == $past(unload));
+
+  a_capture_data :
+  assert property (capture_valid |-> capture_data == so_reg && (capture_data & chain_mask) == '0);
+
   a_known :
   assert property (!$isunknown({signature, final_done, final_fail, interval_done, interval_fail}));
 
@@ -141,5 +150,7 @@ bind wtn_misr wtn_misr_chk u_misr_chk (
     .interval_fail(misr_if.interval_fail),
     .signature(misr_if.signature),
     .snapshot(snapshot),
-    .misr_value(ctrl_if.misr_value)
+    .misr_value(ctrl_if.misr_value),
+    .capture_valid(misr_if.capture_valid),
+    .capture_data(misr_if.capture_data)
 );

@@ -899,6 +899,216 @@ module gold_tb;
     check_attempts(otp.interval_record(slice, bad), retries);
   endtask
 
+  task automatic int_consume_once();
+    gold_if.int_consume = 1;
+    tick();
+    gold_if.int_consume = 0;
+  endtask
+
+  task automatic test_interval_primed();
+    configure($urandom_range(0, 3), $urandom_range(2, 16), random_base());
+    otp.wait_max = pready_timeout - 1;
+    auto_int_consume = 0;
+    check_deadlines = 1;
+    for (int run = 0; run < 6; run++) begin
+      int slice;
+      int count;
+      int last;
+      int unsigned finished;
+      int unsigned start;
+      slice = $urandom_range(31);
+      count = run < 2 ? run + 1 : $urandom_range(3, MAX_INTERVALS);
+      last = (count < 2 ? count : 2) - 1;
+      for (int k = 0; k < MAX_INTERVALS; k++) interval_bad[k] = 0;
+      // retried faults delay the priming records but do not fail them
+      for (int k = 0; k <= last; k++)
+      plan_record(otp.interval_record(slice, k), $urandom_range(retries), -1);
+      start_stream(slice, count);
+      if (gold_if.int_primed) error("int_primed right after int_start");
+      finished = 0;
+      start = cycle;
+      while (cycle - start < 4 * interval_budget()) begin
+        if (finished == 0 && otp.record_good[otp.interval_record(slice, last)]) finished = cycle;
+        if (gold_if.int_primed && finished == 0)
+          error($sformatf("int_primed before interval record %0d finished", last));
+        if (finished != 0 && cycle > finished + 3) break;
+        tick();
+      end
+      if (finished == 0) error($sformatf("interval record %0d never finished", last));
+      else if (!gold_if.int_primed) error("int_primed low 3 cycles after the priming records");
+      repeat ($urandom_range(2 * interval_budget())) begin
+        tick();
+        if (!gold_if.int_primed) error("int_primed fell before the next int_start");
+      end
+      if (count > 2 && otp.completed_reads[otp.interval_record(slice, 2)] != 0)
+        error("third interval record read while the two-entry buffer was full");
+      auto_int_consume = 1;
+      int_consume_delay_max = 20;
+      wait_stream(count * 4 * interval_budget());
+      if (!gold_if.int_primed) error("int_primed fell during the stream");
+      auto_int_consume = 0;
+      repeat (20) tick();
+      otp.clear_plans();
+    end
+
+    // an empty stream is primed at once and reads nothing
+    start_stream($urandom_range(31), 0);
+    if (!gold_if.int_primed) error("empty stream not primed after int_start");
+    repeat (50) tick();
+    if (gold_if.busy || gold_if.int_ready) error("empty stream fetched a record");
+  endtask
+
+  // the consumer compares faster than the otp delivers; a late record still comes, in order
+  task automatic test_interval_late();
+    int slice;
+    int count;
+    int unsigned period;
+    int unsigned late;
+    int unsigned reads_after;
+    configure($urandom_range(0, 2), $urandom_range(4, 12), random_base());
+    otp.wait_min = pready_timeout - 1;
+    otp.wait_max = pready_timeout - 1;
+    auto_int_consume = 0;
+    check_deadlines = 1;
+    slice = $urandom_range(31);
+    count = 16;
+    for (int k = 0; k < MAX_INTERVALS; k++) interval_bad[k] = 0;
+    period = $urandom_range(2, 2 * pready_timeout);
+    start_stream(slice, count);
+    while (!gold_if.int_primed && cycle < 20000) tick();
+    late = 0;
+    for (int k = 0; k < count; k++) begin
+      repeat (period) tick();
+      if (!gold_if.int_ready) begin
+        late++;
+        while (!gold_if.int_ready && cycle < 40000) tick();
+      end
+      int_consume_once();
+    end
+    $display("period %0d, %0d of %0d records late", period, late, count);
+    if (late == 0) error("no interval record was late");
+    if (intervals_delivered != count)
+      error($sformatf("%0d interval records delivered, expected %0d", intervals_delivered, count));
+    if (err_now_count[slice] != 0) error("err_now for a late but good record");
+
+    // the session ends at a late record: the stream stops and the block stays usable
+    start_stream(slice, count);
+    while (!gold_if.int_primed && cycle < 60000) tick();
+    for (int k = 0; k < count; k++) begin
+      repeat (period) tick();
+      if (!gold_if.int_ready) break;
+      int_consume_once();
+    end
+    cancel();
+    while (otp_psel) tick();
+    reads_after = otp.reads;
+    repeat (100) tick();
+    if (otp.reads != reads_after) error("interval record read after cancel");
+    if (gold_if.busy || gold_if.int_ready || gold_if.otp_open)
+      error("block not idle after cancel of a late stream");
+    otp.wait_min = 0;
+    otp.wait_max = 3;
+    auto_int_consume = 1;
+    int_consume_delay_max = 10;
+    start_stream(slice, count);
+    wait_stream(count * 4 * interval_budget());
+  endtask
+
+  task automatic test_interval_bad_crc();
+    configure($urandom_range(0, 3), $urandom_range(2, 12), random_base());
+    otp.wait_max = pready_timeout - 1;
+    auto_int_consume = 1;
+    int_consume_delay_max = 20;
+    for (int run = 0; run < 3; run++) begin
+      int slice;
+      int count;
+      int bad;
+      int record;
+      int unsigned errors_before;
+      int unsigned err_before;
+      slice = $urandom_range(31);
+      count = $urandom_range(4, 40);
+      bad = run < 2 ? run : $urandom_range(2, count - 1);
+      record = otp.interval_record(slice, bad);
+      for (int k = 0; k < MAX_INTERVALS; k++) interval_bad[k] = k == bad;
+      for (int a = 0; a <= retries; a++) begin
+        otp.plan[record][a] = FAIL_CORRUPT;
+        otp.plan_word[record][a] = $urandom_range(OTP_SIG_WORDS - 1);
+      end
+      errors_before = interval_errors_seen;
+      err_before = err_now_count[slice];
+      check_deadlines = 1;
+      start_stream(slice, count);
+      while (stream_next <= bad && cycle < 100000) tick();
+      // the stream ends at the bad record, so later records have no deadline
+      check_deadlines = 0;
+      repeat (50) tick();
+      if (interval_errors_seen != errors_before + 1)
+        error($sformatf("%0d interval errors seen, expected 1", interval_errors_seen - errors_before));
+      if (err_now_count[slice] != err_before + 1)
+        error($sformatf("%0d err_now strobes for the bad record", err_now_count[slice] - err_before));
+      check_attempts(record, retries);
+      for (int k = bad + 1; k < count; k++)
+      if (otp.completed_reads[otp.interval_record(slice, k)] != 0)
+        error($sformatf("interval record %0d read after the bad record %0d", k, bad));
+      if (!gold_if.int_primed) error("stream with a bad record not primed");
+      if (gold_if.int_ready || gold_if.busy) error("stream went on after the bad record");
+      cancel();
+      otp.clear_plans();
+    end
+  endtask
+
+  task automatic test_interval_timeout();
+    int slice;
+    int count;
+    int bad;
+    int record;
+    int unsigned reads_before;
+    configure($urandom_range(0, 3), $urandom_range(2, 12), random_base());
+    otp.wait_max = pready_timeout - 1;
+    otp.stall_cycles = pready_timeout + 40;
+    auto_int_consume = 1;
+    int_consume_delay_max = 5;
+    check_deadlines = 0;
+    slice = $urandom_range(31);
+    count = $urandom_range(3, 20);
+    bad = $urandom_range(0, 2);
+    record = otp.interval_record(slice, bad);
+    for (int k = 0; k < MAX_INTERVALS; k++) interval_bad[k] = k == bad;
+    otp.plan[record][0] = FAIL_STALL;
+    otp.plan_word[record][0] = $urandom_range(OTP_SIG_WORDS - 1);
+    start_stream(slice, count);
+    while (!timed_out_open && cycle < 20000) tick();
+    repeat (3) tick();
+    if (err_now_count[slice] != 1)
+      error($sformatf("%0d err_now strobes within 3 cycles of the timeout", err_now_count[slice]));
+    if (!gold_if.otp_open) error("otp_open low 3 cycles after the timeout");
+    if (!otp_psel || !otp_penable) error("timed-out transfer not left open");
+    if (!gold_if.int_primed) error("int_primed low after the timeout");
+    while (stream_next <= bad && cycle < 20000) tick();
+    if (stream_next <= bad) error("timed-out record never reached the head");
+    while (timed_out_open && cycle < 20000) tick();
+    repeat (3) tick();
+    if (gold_if.otp_open) error("otp_open high after the transfer completed");
+    reads_before = otp.completed_reads[record];
+    repeat (100) tick();
+    if (otp.completed_reads[record] != reads_before || otp.attempt[record] != 0)
+      error("timed-out interval record retried");
+    for (int k = bad + 1; k < count; k++)
+    if (otp.completed_reads[otp.interval_record(slice, k)] != 0)
+      error($sformatf("interval record %0d read after the timeout", k));
+    if (gold_if.busy || gold_if.int_ready) error("stream went on after the timeout");
+    if (err_now_count[slice] != 1) error("more than one err_now for the timed-out record");
+    cancel();
+
+    // the block streams normally afterwards
+    otp.clear_plans();
+    for (int k = 0; k < MAX_INTERVALS; k++) interval_bad[k] = 0;
+    check_deadlines = 1;
+    start_stream(slice, count);
+    wait_stream(count * 4 * interval_budget());
+  endtask
+
   task automatic test_diag_mix();
     int slice;
     configure(2, 12, random_base());
@@ -997,6 +1207,10 @@ module gold_tb;
       "interval_stream": test_interval_stream(0);
       "interval_retry": test_interval_stream(1);
       "interval_error": test_interval_error();
+      "interval_primed": test_interval_primed();
+      "interval_late": test_interval_late();
+      "interval_bad_crc": test_interval_bad_crc();
+      "interval_timeout": test_interval_timeout();
       "diag_mix": test_diag_mix();
       "base_high": test_base_high();
       "random": test_random();

@@ -96,6 +96,7 @@ module misr_tb;
   logic [LFSR_WIDTH-1:0] model_misr;
   logic [LFSR_WIDTH-1:0] model_golden;
   logic [NUM_CHAINS-1:0] model_so;
+  logic [NUM_CHAINS-1:0] model_capture;
   bit model_step;
   bit final_stage[2];
   bit interval_stage[2];
@@ -114,6 +115,7 @@ module misr_tb;
   bit final_seen[$];
   bit interval_seen[$];
   int unsigned signature_checks;
+  int unsigned capture_checks;
   int unsigned prpg_checks;
   int unsigned finals_checked;
   int unsigned intervals_checked;
@@ -138,6 +140,11 @@ module misr_tb;
       error($sformatf("interval_fail %b, expected %b", misr_if.interval_fail, model_interval_fail));
     if (!model_interval_done && misr_if.interval_fail !== 1'b0)
       error("interval_fail without interval_done");
+    if (misr_if.capture_valid !== model_step)
+      error($sformatf("capture_valid %b, expected %b", misr_if.capture_valid, model_step));
+    else if (model_step && misr_if.capture_data !== model_capture)
+      error($sformatf("capture_data %h, expected %h", misr_if.capture_data, model_capture));
+    if (model_step) capture_checks++;
     if (misr_if.final_done) final_seen.push_back(misr_if.final_fail);
     if (misr_if.interval_done) interval_seen.push_back(misr_if.interval_fail);
     if (model_final_done) finals_checked++;
@@ -182,7 +189,10 @@ module misr_tb;
         model_misr = misr_step(model_misr, compact(model_so, mask_if.chain_mask));
       if (misr_if.load) model_golden = misr_if.golden;
       model_step = misr_if.unload;
-      if (misr_if.unload) model_so = dom_so;
+      if (misr_if.unload) begin
+        model_so = dom_so;
+        model_capture = dom_so & ~mask_if.chain_mask;
+      end
 
       if (prpg_if.load) begin
         model_state = prpg_step(prpg_if.seed);
@@ -574,8 +584,10 @@ module misr_tb;
     repeat (6) idle(0);
     $display("slices %0d (%0d failing), intervals failing %0d, finals %0d, intervals %0d",
              slices_run, slices_failing, intervals_failing, finals_checked, intervals_checked);
-    $display("signature checks %0d, prpg checks %0d", signature_checks, prpg_checks);
-    if (slices_run == 0 || finals_checked == 0 || prpg_checks == 0) error("nothing compared");
+    $display("signature checks %0d, prpg checks %0d, capture checks %0d", signature_checks,
+             prpg_checks, capture_checks);
+    if (slices_run == 0 || finals_checked == 0 || prpg_checks == 0 || capture_checks == 0)
+      error("nothing compared");
     if (errors == 0) $display("PASS %s seed %0d", test_name, test_seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, test_seed, errors);
     $finish;
