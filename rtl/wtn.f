@@ -19,8 +19,13 @@ wtn_clk_mux.sv
 wtn_ram_1p.sv
 wtn_crc32.sv
 wtn_acc_regs.sv
+wtn_tap.sv
+wtn_sib.sv
+wtn_net.sv
 wtn_acc.sv
 wtn_seq_predict.sv
+wtn_seq_cmd.sv
+wtn_seq_ate.sv
 wtn_seq.sv
 wtn_qch.sv
 wtn_xctl.sv
@@ -28,6 +33,8 @@ wtn_gold.sv
 wtn_prpg.sv
 wtn_misr.sv
 wtn_occ.sv
+wtn_dec.sv
+wtn_cmp.sv
 wtn_ate.sv
 wtn_diag.sv
 wtn_top.sv

@@ -105,8 +105,7 @@ package wtn_pkg;
   localparam logic [ATE_CHANNELS-1:0] ATE_START_CODE = 8'hA5;
   localparam int unsigned MASK_LOAD_CYCLES = 4;
   localparam int unsigned MASK_LIST_LEN = 3;
-  localparam logic [7:0] ATE_CHAIN_NONE = 8'd255;
-  localparam int unsigned K_MIN_BASE = 12;
+  localparam int unsigned K_MIN_BASE = 20;
 
   typedef enum logic [1:0] {
     ATE_MASK_NONE = 2'd0,
@@ -144,7 +143,10 @@ package wtn_pkg;
   } comp_status_t;
 
   // diagnosis capture buffer: one row of 160 bits per unloading shift
+  // read by the diagnosis checker and benches
+  // verilator lint_off UNUSEDPARAM
   localparam int unsigned DIAG_ROWS = MAX_CHAIN_LEN;
+  // verilator lint_on UNUSEDPARAM
   localparam int unsigned DIAG_DATA_WORDS = NUM_CHAINS / 32;
   localparam int unsigned DIAG_WORD_W = $clog2(DIAG_DATA_WORDS);
 
@@ -310,7 +312,7 @@ package wtn_pkg;
     return 6'(train_length(capture)) + 6'(2 * SE_SETTLE);
   endfunction
 
-  // smallest ate capture window K_MIN = 12 + ceil(W / 2), in tester cycles
+  // smallest ate capture window K_MIN = 20 + ceil(W / 2), in tester cycles
   function automatic logic [7:0] ate_k_min(cfg_capture_t capture);
     return 8'(K_MIN_BASE) + 8'((7'(capture_window(capture)) + 7'd1) >> 1);
   endfunction

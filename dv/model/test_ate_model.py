@@ -148,15 +148,15 @@ def compactor_modes():
 
 @check
 def configuration_words():
-    assert am.k_min(wm.Capture()) == 15
-    assert am.k_min(wm.Capture((4, 4, 4, 4), 0, True)) == 22
-    assert am.k_min(wm.Capture((1, 1, 1, 1))) == 15
-    assert am.k_min(wm.Capture((4, 1, 1, 1), 0b0001, True)) == 16
-    word = am.comp_cfg(150, 4, 15, 6)
+    assert am.k_min(wm.Capture()) == 23
+    assert am.k_min(wm.Capture((4, 4, 4, 4), 0, True)) == 30
+    assert am.k_min(wm.Capture((1, 1, 1, 1))) == 23
+    assert am.k_min(wm.Capture((4, 1, 1, 1), 0b0001, True)) == 24
+    word = am.comp_cfg(150, 4, 23, 6)
     assert word & 1 and (word >> 1) & 0xFF == 150 and (word >> 9) & 0xF == 4
-    assert (word >> 13) & 0x3F == 15 and (word >> 19) & 0xFFFF == 6 and not word >> 35
+    assert (word >> 13) & 0x3F == 23 and (word >> 19) & 0xFFFF == 6 and not word >> 35
     assert am.comp_cfg(1, 0, 63, 65535, start=False, stop=True) == (1 << 1 | 63 << 13 | 0xFFFF << 19 | 1 << 35)
-    assert am.AteConfig(k=14).errors() and not am.AteConfig(k=15).errors()
+    assert am.AteConfig(k=22).errors() and not am.AteConfig(k=23).errors()
     assert am.AteConfig(chain_len=151).errors() and am.AteConfig(warmup=16).errors()
 
 
@@ -310,10 +310,10 @@ def case_folders():
         stream = [line.split() for line in (Path(folder) / 'ate_stream.txt').read_text().splitlines()]
     assert list(cfg) == ['COMP_CFG', 'CFG_CAPTURE'] + [f'ATE_MASK{index}' for index in range(5)] + ['PATTERNS']
     word = int(cfg['COMP_CFG'], 16)
-    assert word == am.comp_cfg(150, 4, 15, 6) and int(cfg['PATTERNS'], 16) == 6
+    assert word == am.comp_cfg(150, 4, 23, 6) and int(cfg['PATTERNS'], 16) == 6
     assert int(cfg['CFG_CAPTURE'], 16) == 0x2222
     assert all(len(fields) == 3 and all(len(value) == 2 for value in fields) for fields in stream)
-    assert len(stream) == 1 + 6 * (4 + 4 + 150 + 15) + 4 + 4 + 150 + 2
+    assert len(stream) == 1 + 6 * (4 + 4 + 150 + 23) + 4 + 4 + 150 + 2
     assert stream[0][0] == 'a5'
     assert '\n'.join(' '.join(fields) for fields in stream) + '\n' == cases()['ate_basic'][4]
     config, words, period_si, _, _ = cases()['ate_basic']
@@ -328,7 +328,7 @@ def case_folders():
     observe = cases()['ate_observe'][0]
     assert observe.static_mask.sum() == 6 and observe.warmup == 15
     stagger = cases()['ate_stagger'][0]
-    assert stagger.k == am.k_min(stagger.capture) == 22
+    assert stagger.k == am.k_min(stagger.capture) == 30
 
 
 # encoding figure
