@@ -8,4 +8,6 @@ dv/tb/wtn_tb_qch_device.sv
 dv/tb/wtn_tb_apb_chk.sv
 dv/tb/wtn_tb_qch_chk.sv
 dv/tb/wtn_tb_monitor.sv
+dv/tb/wtn_tb_jtag.sv
+dv/tb/wtn_tb_ate.sv
 dv/tb/wtn_tb_top.sv

@@ -5,8 +5,8 @@ module wtn_tb_top;
 
   // clocks and resets
   logic clk_sys = 1'b0;
-  logic clk_tst = 1'b0;
-  logic tck = 1'b0;
+  logic clk_tst;
+  logic tck;
   logic rst_sys_n = 1'b0;
   logic rst_tst_n = 1'b0;
   logic trst_n = 1'b0;
@@ -42,11 +42,11 @@ module wtn_tb_top;
   logic qactive;
 
   // jtag and ate
-  logic tms = 1'b1;
-  logic tdi = 1'b0;
+  logic tms;
+  logic tdi;
   logic tdo;
   logic tdo_en;
-  logic [7:0] ate_si = '0;
+  logic [7:0] ate_si;
   logic [7:0] ate_so;
 
   // domain
@@ -72,8 +72,6 @@ module wtn_tb_top;
   logic [31:0] x_state = 32'h1;
 
   always #(SYS_HALF) clk_sys = ~clk_sys;
-  always #(TST_HALF) clk_tst = ~clk_tst;
-  always #(TCK_HALF) tck = ~tck;
 
   wtn_top u_dut (
       .clk_sys       (clk_sys),
@@ -189,13 +187,53 @@ module wtn_tb_top;
       .qactive  (qactive)
   );
 
+  wtn_tb_jtag u_jtag (
+      .tck   (tck),
+      .trst_n(trst_n),
+      .tms   (tms),
+      .tdi   (tdi),
+      .tdo   (tdo),
+      .tdo_en(tdo_en)
+  );
+
+  wtn_tb_ate u_ate (
+      .clk_tst(clk_tst),
+      .ate_si (ate_si),
+      .ate_so (ate_so),
+      .dom_clk(dom_clk)
+  );
+
+  // The monitor's pulse-width rule holds for clk_sys pulses only. While an ATE
+  // test sets ate_clocks the monitor sees no group clock, and the check below
+  // takes over. The flag changes just after a falling clk_sys edge while
+  // dom_clk follows clk_sys, so the monitor sees no cut pulse.
+  bit ate_clocks = 1'b0;
+  logic [3:0] mon_dom_clk;
+  assign mon_dom_clk = ate_clocks ? 4'h0 : dom_clk;
+
+  realtime ate_rise[4];
+  realtime ate_fall[4];
+  for (genvar g = 0; g < 4; g++) begin : g_ate_phase
+    always @(posedge dom_clk[g]) begin
+      ate_rise[g] = $realtime;
+      if (armed && ate_clocks && ate_fall[g] > 0 && ate_rise[g] - ate_fall[g] < real'(SYS_HALF < u_ate.half ? SYS_HALF : u_ate.half))
+        fail($sformatf("dom_clk[%0d] low phase %0t in an ATE session", g, ate_rise[g] - ate_fall[g]));
+    end
+    always @(negedge dom_clk[g]) begin
+      ate_fall[g] = $realtime;
+      if (armed && ate_clocks && ate_rise[g] > 0 && ate_fall[g] - ate_rise[g] != real'(SYS_HALF)
+          && ate_fall[g] - ate_rise[g] != real'(u_ate.half))
+        fail($sformatf("dom_clk[%0d] high phase %0t in an ATE session", g, ate_fall[g] - ate_rise[g]));
+    end
+  end
+
   wtn_tb_monitor u_mon (
       .clk_sys       (clk_sys),
       .rst_sys_n     (rst_sys_n),
       .qreq_n        (qreq_n),
       .qaccept_n     (qaccept_n),
       .qactive       (qactive),
-      .dom_clk       (dom_clk),
+      .dom_clk       (mon_dom_clk),
       .dom_se        (dom_se),
       .dom_rst_n     (dom_rst_n),
       .dom_test_mode (dom_test_mode),
@@ -252,11 +290,6 @@ module wtn_tb_top;
       .qdeny    (qdeny)
   );
 
-  // outputs that are not built yet
-  a_tdo_en_low :
-  assert property (@(posedge clk_sys) !tdo_en)
-  else fail("tdo_en high");
-
   `include "wtn_tb_defects.svh"
   `include "wtn_tb_tasks.svh"
   `include "wtn_top_tests.svh"
@@ -286,8 +319,12 @@ module wtn_tb_top;
       finish_test();
     end
     test_name = name;
-    run_test(name);
-    finish_test();
+    test_go = 1;
+    @(posedge clk_sys);
+    if (!test_claimed) begin
+      fail($sformatf("unknown test %s", name));
+      finish_test();
+    end
   end
 
 endmodule

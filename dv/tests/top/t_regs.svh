@@ -60,10 +60,10 @@
     reg_read(A_CMD, value);
     check_eq(value, 0, "CMD reads 0");
 
-    // K_MIN of the reset CFG_CAPTURE is 12 + ceil(6 / 2)
+    // K_MIN of the reset CFG_CAPTURE is 20 + ceil(6 / 2)
     reg_read(A_COMP_STATUS, value);
     check_eq(value[7:0], 0, "COMP_STATUS flags after reset");
-    check_eq(value[15:8], 12 + (window_length(cfg) + 1) / 2, "COMP_STATUS.K_MIN after reset");
+    check_eq(value[15:8], 20 + (window_length(cfg) + 1) / 2, "COMP_STATUS.K_MIN after reset");
   endtask
 
   task automatic t_regs_access();

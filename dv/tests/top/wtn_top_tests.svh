@@ -74,32 +74,69 @@
   `include "t_limits.svh"
   `include "t_reset.svh"
   `include "t_regs.svh"
+  `include "t_diag.svh"
+  `include "t_watchdog.svh"
+  `include "t_tap.svh"
+  `include "t_ate.svh"
 
-  task automatic run_test(input string name);
-    case (name)
-      "run_slice": t_run_slice();
-      "slice_defects": t_slice_defects();
-      "x_bound": t_x_bound();
-      "keyon": t_keyon();
-      "abort_phases": t_abort_phases();
-      "abort_capture": t_abort_capture();
-      "abort_early": t_abort_early();
-      "qch_deny_retry": t_qch_deny_retry();
-      "qch_deny_all": t_qch_deny_all();
-      "qch_timeouts": t_qch_timeouts();
-      "qch_wake": t_qch_wake();
-      "otp_retry": t_otp_retry();
-      "otp_fatal": t_otp_fatal();
-      "otp_pready": t_otp_pready();
-      "same_slice": t_same_slice();
-      "chain_len": t_chain_len();
-      "pats_slices": t_pats_slices();
-      "cfg_refused": t_cfg_refused();
-      "reset_session": t_reset_session();
-      "reset_handshake": t_reset_handshake();
-      "regs_reset": t_regs_reset();
-      "regs_access": t_regs_access();
-      "regs_w1c": t_regs_w1c();
-      default: fail($sformatf("unknown test %s", name));
-    endcase
-  endtask
+  // one process per test, so that every test compiles into a function of its own
+  bit test_go;
+  bit test_claimed;
+
+`define WTN_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `WTN_TEST(run_slice, t_run_slice())
+  `WTN_TEST(slice_defects, t_slice_defects())
+  `WTN_TEST(x_bound, t_x_bound())
+  `WTN_TEST(keyon, t_keyon())
+  `WTN_TEST(abort_phases, t_abort_phases())
+  `WTN_TEST(abort_capture, t_abort_capture())
+  `WTN_TEST(abort_early, t_abort_early())
+  `WTN_TEST(qch_deny_retry, t_qch_deny_retry())
+  `WTN_TEST(qch_deny_all, t_qch_deny_all())
+  `WTN_TEST(qch_timeouts, t_qch_timeouts())
+  `WTN_TEST(qch_wake, t_qch_wake())
+  `WTN_TEST(otp_retry, t_otp_retry())
+  `WTN_TEST(otp_fatal, t_otp_fatal())
+  `WTN_TEST(otp_pready, t_otp_pready())
+  `WTN_TEST(same_slice, t_same_slice())
+  `WTN_TEST(chain_len, t_chain_len())
+  `WTN_TEST(pats_slices, t_pats_slices())
+  `WTN_TEST(cfg_refused, t_cfg_refused())
+  `WTN_TEST(reset_session, t_reset_session())
+  `WTN_TEST(reset_handshake, t_reset_handshake())
+  `WTN_TEST(regs_reset, t_regs_reset())
+  `WTN_TEST(regs_access, t_regs_access())
+  `WTN_TEST(regs_w1c, t_regs_w1c())
+  `WTN_TEST(diag_defects, t_diag_defects())
+  `WTN_TEST(diag_keyon, t_diag_keyon())
+  `WTN_TEST(diag_no_fail, t_diag_no_fail())
+  `WTN_TEST(diag_long, t_diag_long())
+  `WTN_TEST(diag_otp, t_diag_otp())
+  `WTN_TEST(diag_control, t_diag_control())
+  `WTN_TEST(diag_buffer, t_diag_buffer())
+  `WTN_TEST(watchdog, t_watchdog())
+  `WTN_TEST(tap_idcode_bypass, t_tap_idcode_bypass())
+  `WTN_TEST(tap_comp_status, t_tap_comp_status())
+  `WTN_TEST(tap_trst_static, t_tap_trst_static())
+  `WTN_TEST(ate_session_basic, t_ate_session())
+  `WTN_TEST(ate_session_stagger, t_ate_session())
+  `WTN_TEST(ate_session_short, t_ate_session())
+  `WTN_TEST(ate_session_observe, t_ate_session())
+  `WTN_TEST(ate_clock_stop, t_ate_clock_stop())
+  `WTN_TEST(ate_abort, t_ate_abort())
+  `WTN_TEST(ate_abort_parked, t_ate_abort_parked())
+  `WTN_TEST(ate_overrun, t_ate_overrun())
+  `WTN_TEST(ate_refused, t_ate_refused())
+  `WTN_TEST(ate_tst_reset, t_ate_tst_reset())
+  `WTN_TEST(ate_jtag_reset, t_ate_jtag_reset())
+
+`undef WTN_TEST
