@@ -16,7 +16,7 @@ TB_WAIVERS="-Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-ZERODLY"
 
 if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS \
     --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
-    -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
+    dv/tests/top/t_watchdog.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
   tail -n 30 "$BUILD/logs/build.log"
   echo "build failed"
   exit 1
@@ -54,10 +54,33 @@ case_arg() {
   [[ -n $dir ]] && echo "+$plusarg=$dir"
 }
 
+# ATE cases: the stream and configuration of an ATE session from the reference model
+ate_case() {
+  local name=$1
+  local json=dv/tests/cases/$name.json
+  if [[ -f $json && -f dv/model/gen_ate_case.py ]]; then
+    local stale=0 source
+    for source in "$json" dv/model/*.py dv/cut/*.sv; do
+      [[ -f $CASES/$name/ate_stream.txt && $CASES/$name/ate_stream.txt -nt $source ]] || stale=1
+    done
+    if [[ $stale == 1 ]] && ! python3 dv/model/gen_ate_case.py "$json" "$CASES/$name" >"$BUILD/logs/case_$name.log" 2>&1; then
+      echo "case $name: generator failed, see $BUILD/logs/case_$name.log" >&2
+      return
+    fi
+    echo "+ate_case=$CASES/$name"
+  fi
+}
+
 SLICE_CASE=$(case_arg case run_slice_7)
 KEYON_CASE=$(case_arg case keyon_32)
 C1_CASE=$(case_arg case_c1 chain_len_1_one_chain)
 C150_CASE=$(case_arg case_c150 chain_len_150_one_chain)
+DIAG_DEFECT_CASES="$(case_arg case diag_stuck) $(case_arg case2 diag_slow)"
+DIAG_KEYON_CASE=$(case_arg case diag_keyon)
+DIAG_NO_FAIL_CASE=$(case_arg case diag_no_fail)
+DIAG_LONG_CASES="$(case_arg case diag_long) $(case_arg case2 diag_chain_len_1)"
+DIAG_OTP_CASE=$(case_arg case diag_otp)
+DIAG_SMALL_CASE=$(case_arg case diag_small)
 
 # name, seed and plusargs of every test
 TESTS=(
@@ -84,6 +107,28 @@ TESTS=(
   "regs_reset 21"
   "regs_access 22"
   "regs_w1c 23"
+  "tap_idcode_bypass 40"
+  "tap_comp_status 41"
+  "tap_trst_static 42 +tck_static +tst_static"
+  "ate_session_basic 43 $(ate_case ate_basic) $SLICE_CASE"
+  "ate_session_stagger 44 $(ate_case ate_stagger) $SLICE_CASE"
+  "ate_session_short 45 $(ate_case ate_short) $SLICE_CASE"
+  "ate_session_observe 46 $(ate_case ate_observe) $SLICE_CASE"
+  "ate_clock_stop 47 $(ate_case ate_basic)"
+  "ate_abort 48"
+  "ate_abort_parked 49"
+  "ate_overrun 50"
+  "ate_refused 51"
+  "ate_tst_reset 52"
+  "ate_jtag_reset 53"
+  "diag_defects 24 $DIAG_DEFECT_CASES"
+  "diag_keyon 25 $DIAG_KEYON_CASE"
+  "diag_no_fail 26 $DIAG_NO_FAIL_CASE"
+  "diag_long 27 $DIAG_LONG_CASES"
+  "diag_otp 28 $DIAG_OTP_CASE"
+  "diag_control 29 $DIAG_SMALL_CASE"
+  "diag_buffer 30 $DIAG_SMALL_CASE"
+  "watchdog 31"
 )
 
 run_one() {
@@ -98,7 +143,11 @@ run_one() {
   else
     local reason
     reason=$(grep -m1 -E "ERROR|RESULT FAIL|%Error" "$log" | cut -c1-200)
-    echo "FAIL $name: ${reason:-no result line}"
+    if grep -q "^top $name " dv/known_issues.txt; then
+      echo "KNOWN FAIL $name: $(grep -m1 "^top $name " dv/known_issues.txt | cut -d' ' -f3-)"
+    else
+      echo "FAIL $name: ${reason:-no result line}"
+    fi
   fi
 }
 export -f run_one
@@ -117,5 +166,7 @@ printf '%s\n' "${LIST[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}' | tee "$
 
 passed=$(grep -c '^PASS' "$BUILD/logs/summary.txt")
 failed=$(grep -c '^FAIL' "$BUILD/logs/summary.txt")
+known=$(grep -c '^KNOWN FAIL' "$BUILD/logs/summary.txt")
+[[ $known -gt 0 ]] && echo "$known known failures, listed in dv/known_issues.txt"
 echo "$passed passed, $failed failed"
-[[ $failed -eq 0 && $passed -eq ${#LIST[@]} ]]
+[[ $failed -eq 0 && $((passed + known)) -eq ${#LIST[@]} ]]

@@ -121,6 +121,16 @@ def generate(case_path, outdir):
     masks = {index: slice_mask(case, index, x_chains) for index in order}
     results = model.run_session([(seeds[index], masks[index]) for index in order], config)
 
+    # a testbench defect changes what the session sees, never the goldens
+    observed = results
+    rerun_model = model
+    if 'defect' in case:
+        import wtn_diag_model
+        faulty = wtn_diag_model.DefectModel(case['defect'], cut=model._cut)
+        observed = faulty.run_session([(seeds[index], masks[index]) for index in order], config)
+        if case.get('defect_in_rerun', True):
+            rerun_model = faulty
+
     # records with the planted errors of the case
     bad_golden = {int(index) for index in case.get('bad_golden', [])}
     bad_interval = {int(index): first for index, first in case.get('bad_interval', {}).items()}
@@ -157,7 +167,7 @@ def generate(case_path, outdir):
             err = (wm.ERR_OTP, index)
             break
     for position, index in enumerate(order[:end]):
-        if goldens[index] != results[position].signature and config.stop_on_fail:
+        if goldens[index] != observed[position].signature and config.stop_on_fail:
             end = position + 1
             break
     if err[0] == wm.ERR_OTP and end == 0:
@@ -171,7 +181,7 @@ def generate(case_path, outdir):
     model_lines.append(f'final_predict 0 {predict:x}')
     fail_map = 0
     for position, index in enumerate(order):
-        result = results[position]
+        result = observed[position]
         load, last, _ = wm.slice_edges(config, position)
         compared = int(position < end)
         match = int(goldens[index] == result.signature)
@@ -195,7 +205,7 @@ def generate(case_path, outdir):
     model_lines.append(f'fault_inf 0 {int(err[0] == wm.ERR_OTP and keyon)}')
     model_lines.append(f'fail_map 0 {fail_map:08x}')
     model_lines.append(f'err 0 {err[0] | err[1] << 4:03x}')
-    model_lines.extend(diagnosis(model, config, order, seeds, masks, results, bad_interval, fail_map))
+    model_lines.extend(diagnosis(rerun_model, config, order, seeds, masks, results, bad_interval, fail_map))
     write_outputs(outdir, expect, model_lines)
     return []
 
