@@ -37,9 +37,9 @@ module wtn_diag
   logic [LEN_W-1:0] write_row;
   logic [LEN_W-1:0] rows_held;
   logic [NUM_CHAINS-1:0] buffer_data;
-  logic [DIAG_WORD_W-1:0] read_word;
+  // not a state machine: yosys fsm extraction asserts on this register
+  (* fsm_encoding = "none" *) logic [DIAG_WORD_W-1:0] read_word;
   logic read_blank;
-  logic word_exists;
   logic [WORD_W-1:0] read_value;
 
   // schedule
@@ -158,8 +158,8 @@ module wtn_diag
       .rdata(buffer_data)
   );
 
-  // read: 0 without a located interval and outside the rows written for it
-  assign word_exists = diag_if.read_word < DIAG_WORD_W'(DIAG_DATA_WORDS);
+  // read: 0 without a located interval and outside the rows written for it, and a word past
+  // the fifth selects nothing in the mux below
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -167,7 +167,7 @@ module wtn_diag
       read_blank <= 1'b1;
     end else if (diag_if.read) begin
       read_word  <= diag_if.read_word;
-      read_blank <= !result.valid || (diag_if.read_row >= rows_held) || !word_exists;
+      read_blank <= !result.valid || (diag_if.read_row >= rows_held);
     end
   end
 
