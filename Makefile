@@ -15,7 +15,7 @@ MUTANT_UNITS ?=
 
 .PHONY: all ci lint elab test mutants tables synth pnr gl
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
-.PHONY: test-unit-sync test-top faultcov
+.PHONY: test-unit-sync test-unit-ate test-unit-diag test-unit-tap test-top faultcov test-ate-model
 
 all: lint elab test
 
@@ -32,7 +32,12 @@ elab:
 	yosys -q -l $(BUILD)/elab.log -p 'read_slang $(RTL_F) --top wtn_top; script syn/elab.ys' >/dev/null
 	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
 
-test: test-regs test-model test-cut faultcov test-unit test-top
+# suites of make test, run side by side by make ci
+UNIT_TARGETS := test-unit-occ test-unit-seq test-unit-gold test-unit-misr test-unit-sync \
+  test-unit-ate test-unit-diag test-unit-tap
+TEST_TARGETS := test-regs test-model test-ate-model test-cut faultcov $(UNIT_TARGETS) test-top
+
+test: $(TEST_TARGETS)
 
 test-regs:
 	mkdir -p $(BUILD)/regs
@@ -47,13 +52,17 @@ include dv/tests/cut_check/cut_check.mk
 test-model: $(CUT_NETLIST)
 	python3 dv/model/test_model.py
 
+# ate decompressor, compactor and seed solver, and the encoding figure
+test-ate-model: $(CUT_NETLIST)
+	python3 dv/model/test_ate_model.py
+
 test-cut: cut_check
 
 # stuck-at and launch-on-capture transition coverage of the core under test
 faultcov: $(CUT_NETLIST)
 	dv/tests/faultcov/run.sh
 
-test-unit: test-unit-occ test-unit-seq test-unit-gold test-unit-misr test-unit-sync
+test-unit: $(UNIT_TARGETS)
 
 test-unit-occ:
 	dv/unit/run.sh occ
@@ -67,8 +76,17 @@ test-unit-gold:
 test-unit-misr:
 	dv/unit/run.sh misr
 
+test-unit-diag:
+	dv/unit/run.sh diag
+
 test-unit-sync:
 	dv/unit/run.sh sync
+
+test-unit-ate:
+	dv/unit/run.sh ate
+
+test-unit-tap:
+	dv/unit/run.sh tap
 
 test-top:
 	dv/run_top.sh
@@ -101,5 +119,5 @@ gl: synth
 tables:
 	python3 scripts/gen_tables.py
 
-ci:
-	@bash scripts/ci.sh lint elab test mutants
+ci: $(CUT_NETLIST)
+	@bash scripts/ci.sh lint elab $(TEST_TARGETS) mutants

@@ -36,9 +36,9 @@ Block diagram
                        |  wtn_mask_if
                        +----> dom_test_mode, dom_iso_en, dom_hold_en, dom_mem_bypass
 
-   tester domain (not built yet): ATE framer, wtn_dec (ate_si -> dom_si),
-   wtn_cmp (dom_so -> ate_so); diagnosis (not built yet): wtn_diag with its
-   capture buffer behind wtn_ram_1p.
+   tester domain: wtn_ate with its framer, wtn_dec (ate_si -> dom_si) and
+   wtn_cmp (dom_so -> ate_so); diagnosis: wtn_diag with its capture buffer
+   behind wtn_ram_1p.
 
 Units
 -----
@@ -46,10 +46,14 @@ Units
 ==========  ========  ==================================================================
 Unit        Domain    Function
 ==========  ========  ==================================================================
-wtn_acc     system    APB4 register file, command port to the sequencer, FAULT and IRQ
-                      registers. Later also the TAP and the SIB network.
-wtn_seq     system    Session engine: configuration check, PREDICT, slice, pattern,
-                      window and shift counters, slice load, abort, status and errors.
+wtn_acc     system,   APB4 register file, command port to the sequencer, FAULT and IRQ
+            JTAG      registers. The TAP (wtn_tap), the register network (wtn_net
+                      with four wtn_sib cells) and their crossings to and from clk_sys.
+wtn_seq     system    Session engine: command decoder with the RUN and ATE request
+                      checks (wtn_seq_cmd), configuration check and PREDICT
+                      (wtn_seq_predict), ATE session control (wtn_seq_ate), slice,
+                      pattern, window and shift counters, slice load, abort, the
+                      diagnostic rerun, status and errors.
 wtn_qch     system    Q-Channel controller, denial and retry, timeouts, watchdog,
                       dom_rst_n sequencing and the reset lockout.
 wtn_xctl    system    Test mode, isolation, hold and bypass outputs, per-slice chain mask,
@@ -60,6 +64,13 @@ wtn_misr    system    Registered scan-out stage, chain mask, space compactor, MI
 wtn_occ     system,   Glitch-free clock mux, four group clock gates, capture trains,
             tester    stop at a pulse boundary, stopped tester clock detector.
 wtn_gold    system    APB4 master to the OTP, record fetch and prefetch, CRC-32, retries.
+wtn_diag    system    Diagnostic schedule, first failing interval, DIAG result and the
+                      150 x 160-bit capture buffer.
+wtn_ate     tester,   ATE framer: start code, pattern periods, tst_shift, capture request
+            system    and overrun, and every crossing between clk_tst and clk_sys.
+wtn_dec     tester    ATE decompressor, a 64-bit LFSR with eight injection points and its
+                      own phase shifter.
+wtn_cmp     tester    Pattern mask word, static ATE mask and the 160-to-8 XOR compactor.
 ==========  ========  ==================================================================
 
 The wrappers are wtn_sync (level synchronizer), wtn_sync_pulse (toggle pulse
@@ -81,19 +92,32 @@ Signal                      Crossing                    Wrapper
 qaccept_n, qdeny, qactive   port to system              wtn_sync, two stages
 rst_sys_n, rst_tst_n,       port to each domain         wtn_rst_sync, two stages
 trst_n
-stopped-clock detect        tester to system            wtn_sync
+stopped-clock detect        tester to system            inside wtn_clk_mux
 mux select                  system to tester and back   inside wtn_clk_mux
 COMP_CFG, segment words     JTAG to system              wtn_sync_handshake
+network answers             system to JTAG              wtn_sync_handshake
+network busy and its echo   system to JTAG and back     wtn_sync, two stages
+JTAG reset (jtag_reset)     JTAG to system              wtn_sync, two stages
+COMP_STATUS                 system to JTAG              wtn_sync_handshake, refreshed
+ATE ended event             system to JTAG              wtn_sync_pulse
 capture request             tester to system            wtn_sync_handshake
+ATE running, done, overrun  tester to system            wtn_sync, edge detected
+rst_tst_n as tst_reset      port to system              wtn_rst_sync
+entered                     system to tester            wtn_sync
+capture_ack, ended          system to tester            wtn_sync_pulse
 ==========================  ==========================  =============================
 
 Configuration that a slower domain writes is quasi-static. It changes only
 while the unit that reads it is idle, and the enable that starts that unit
 crosses after the data.
 
-A handshake whose source is reset in mid-transfer delivers nothing, because the
-destination takes a word only on a request that stays valid through its
-synchronizer. The JTAG and tester control flops that feed the system domain are
+A handshake whose source is reset in mid-transfer delivers the whole word or
+nothing, never a torn word and never one twice, because the destination takes
+a word only on a request that stays valid through its synchronizer and drops a
+delivery that meets the synchronized source reset. A reset of the destination
+alone loses nothing. Its acknowledge is not reset and is raised only when a
+delivery is sampled outside that reset, so a word pending across the reset is
+delivered after it and one already delivered is not delivered again. The JTAG and tester control flops that feed the system domain are
 reset asynchronously (see the reset section of the interface specification),
 and the system domain ignores their requests while their synchronized reset is
 asserted.
@@ -102,7 +126,8 @@ The tester-side enable of wtn_clk_mux is cleared asynchronously by the forced
 deselect that the stopped-clock detector allows, and it can be set again only
 through clk_tst synchronizers. A tester clock restarted after a session ended on
 a parked clock therefore cannot put a pulse on dom_clk. The forced deselect is
-used only to end a session. A capture switch waits for tester edges.
+taken only while ate_sel_tst is low, so a capture switch with a running tester
+clock waits for tester edges.
 
 Unit interfaces
 ---------------
@@ -128,6 +153,19 @@ wtn_gold_if
   stream through their own two-entry buffer. wtn_gold finishes a record set
   within (RETRIES+1) x 11 x (PREADY_TIMEOUT+2) + 16 cycles of its fetch strobe.
 
+  int_start with int_slice and int_count empties the interval buffer and starts
+  a stream of int_count records. wtn_gold fetches record k as soon as a buffer
+  entry is free, so it holds records k and k+1 while interval k runs, and a
+  record is finished within (RETRIES+1) x 3 x (PREADY_TIMEOUT+2) + 16 cycles of
+  its entry becoming free. int_ready, int_error and int_sig show the head
+  record, and int_consume pops it. int_primed is sampled low at the edge after
+  int_start and rises when the first min(2, int_count) records have finished.
+  A record that fails (retries spent, or a PREADY timeout, which is final) ends
+  the stream, is delivered with int_error, and also raises int_primed. A late
+  record is seen by wtn_seq as int_ready low at its compare. wtn_gold never
+  holds the session, and it keeps fetching in order until cancel or the next
+  int_start.
+
 wtn_prpg_if
   load sampled at edge e sets the PRPG to step(seed) and the scan-in register to
   PS(seed). shift sampled at e sets the scan-in register to PS(state) and steps
@@ -137,7 +175,23 @@ wtn_misr_if
   load clears the MISR and takes the golden signature. unload sampled at e
   registers dom_so at e, and the MISR steps at e+1. pattern_last,
   interval_last and slice_last come with a pattern's last unload strobe.
-  final_done and interval_done are registered at e+2.
+  final_done and interval_done are registered at e+2. interval_unload comes with
+  every unload strobe of pattern 16k+15. capture_valid is registered at e, so an
+  unload sampled at e gives capture_valid sampled at e+1, and capture_data then
+  holds the masked dom_so registered at e, which is the word the MISR takes at
+  e+1. capture_data keeps that value until the next unload.
+
+wtn_diag_if
+  wtn_diag takes interval_done and interval_fail only between session_start and
+  session_end. It writes the capture buffer row in the cycle that samples
+  capture_valid with its unload marked by interval_unload. The row counter
+  restarts after the capture of the unload marked pattern_last and at
+  session_start. ev_diag is session_end gated by pending, so IRQ_STATUS.DIAG is
+  set at the edge that samples session_end, which also registers result and
+  clears pending. read sampled at e registers the
+  RAM row and the word select at e, and read_data is valid in the cycle that
+  ends at e+1. A read never meets a write, because wtn_acc_regs refuses
+  DIAG_DATA while STATUS.BUSY is set.
 
 wtn_mask_if
   The per-slice chain mask, loaded at the slice load, and the static ATE mask.
@@ -146,9 +200,104 @@ wtn_occ_if
   func sampled at e makes every group clock free-running from e+1. shift
   sampled at e gives one pulse on every group at e+1. capture sampled at e
   starts the train, whose cycle t pulses at e+1+t. stop sampled at e allows no
-  further pulse from e+1 on, and wins over a shift sampled at the same edge.
-  Group enables are registered on the gated clock, so every pulse is a whole
-  clk_sys period.
+  further clk_sys pulse from e+1 on, and wins over a shift sampled at the same
+  edge. These four act while on_sys is high, and stop does not act on tester
+  pulses. Each group enable is registered on its own clock and masked by its
+  own side of the mux, so every pulse is a whole period of its clock.
+
+  ate_sel_tst sampled high at e, with no train busy and func and capture low,
+  starts the switch to clk_tst, and on_sys falls after e. With clk_tst at
+  32 MHz, ate_on_tst is first sampled high between e+6 and e+8. While the mux
+  is on clk_tst, tst_shift sampled high at tester edge n gives one pulse on
+  every group at tester edge n+1, and no other tester edge pulses.
+
+  ate_sel_tst sampled low at e starts the switch back, also in the middle of a
+  switch to clk_tst. A tst_shift sampled before the tester half has seen the
+  request fall still pulses, for at most two tester edges. on_sys rises when
+  the tester half has been seen closed and two tester edges after the fall
+  have been seen, so no tester edge can reach dom_clk any more. With clk_tst at
+  32 MHz, on_sys is first sampled high between e+7 and e+9. When ate_sel_tst is
+  low and no tester edge has been seen for 16 clk_sys cycles, the switch is
+  forced. The tester gate is then blocked asynchronously and on_sys is set at
+  once, so on_sys is first sampled high no later than 20 edges after the last
+  tester edge. The block is lifted
+  through clk_tst synchronizers, after two tester edges have been seen since
+  the force. A capture round trip, from ate_sel_tst sampled low to ate_on_tst
+  sampled high with ate_sel_tst raised W cycles after on_sys, takes W + 14 to
+  W + 18 clk_sys cycles. These figures are measured by make test-unit-occ.
+
+wtn_ate_if
+  cfg is held by wtn_seq from the accept until after ended, and the tester
+  domain reads it as quasi-static. wtn_ate arms the framer on a rise of entered
+  and resets it on ended. running is a level, and capture_req, done and overrun
+  are one-cycle clk_sys strobes, all dropped while tst_reset is high. The
+  capture request leaves the framer at the tester edge of the period's last
+  shift pulse, and wtn_seq samples capture_req at the fifth or sixth clk_sys edge
+  after it. The framer takes capture_ack at the third or fourth clk_tst edge
+  after the clk_sys edge that samples it. With the last capture edge K - 1
+  tester cycles after the last shift pulse, the system side has
+  K - 5 tester cycles less six clk_sys cycles from capture_req to capture_ack in
+  the worst case. At 32 MHz and 64 MHz the unit bench measures 2.0 to 2.5 tester
+  cycles from the last shift pulse to capture_req, and at K = 15 it sees no
+  overrun with up to 19 clk_sys cycles from capture_req to capture_ack
+  (make test-unit-ate).
+
+wtn_occ_if (tester side)
+  tst_shift is a clk_tst register of wtn_ate, high in exactly the shift cycles
+  of the framing table, so the pulse of shift j follows at the next tester edge.
+
+wtn_seq in ATE and diagnostic sessions
+  ate_sel_tst is combinational. It falls in the cycle in which wtn_seq sees an
+  end cause or a capture request, so wtn_occ samples it low at the edge a of an
+  ABORT, one edge before the register follows. A switch to clk_sys counts as
+  complete at an edge that samples on_sys high with ate_sel_tst low, and a switch
+  to clk_tst at an edge that samples ate_on_tst high with ate_sel_tst high.
+  capture_ack is a strobe in the cycle that ends at that edge. entered falls one
+  edge after the end cause, and scan_select one edge after x0. slice_fail comes
+  in the cycle of ev_fault_det, released in the last cycle with BUSY set, and
+  session_end in the cycle of ev_done. interval_compare is high while a
+  diagnostic session is BUSY, and int_consume comes with interval_done.
+
+wtn_tap (inside wtn_acc)
+  cfg_valid is high for the tck cycle of Update-DR under COMP_MODE, with
+  cfg_word the shifted word, and the update is taken at the edge that leaves
+  that state when cfg_ready is high. tap_reset is a tck register, set
+  asynchronously by trst_n and high while the controller is in
+  Test-Logic-Reset. It is the asynchronous source reset of the COMP_CFG
+  handshake and the synchronous reset of the tck side of the COMP_STATUS and
+  ended crossings. In clk_sys, ctrl.ate_request is the handshake's delivery
+  strobe with ctrl.ate_cfg, and ctrl.jtag_reset is tap_reset through a two-stage
+  synchronizer, which also resets the COMP_STATUS source so that no copy held
+  across a JTAG reset reaches tck afterwards. The COMP_STATUS source offers the
+  current value whenever the handshake is idle. The tck side of these two
+  crossings is reset only through tck, so with tck stopped it can at most hold
+  back a status copy or an ended event, never issue a request.
+
+wtn_net (inside wtn_acc)
+  wtn_tap drives select (IJTAG_ACCESS), capture, shift and update from its
+  state, and takes tdo from SIB0 in Shift-DR. The SIBs, the segments and the
+  tck-side flops of the network are reset asynchronously by trst_n and
+  synchronously by tap_reset. At the edge that leaves Update-DR the words of the
+  segments that were open go out in one request of a handshake whose source is
+  reset asynchronously by tap_reset. The update is dropped while a transfer is
+  outstanding or while the synchronized busy level is high. In clk_sys the
+  engine takes the words in SIB order, presents each in-range word on the
+  network port of wtn_acc_regs (net_valid held with net_write, net_addr and
+  net_wdata until net_ready, answered by net_rdata and net_error), and offers
+  the answers to a second handshake back to tck. The engine finishes a
+  delivered request even when jtag_reset rises, so a command in progress is
+  always answered, and drops the answer. Its busy level is set by a delivery,
+  by the engine and the answer handshake, for four cycles after a system reset,
+  and stays set until its echo from tck has been seen. The tck side therefore
+  sees every busy period and ends a transfer with ERR when busy falls without
+  an answer, which is how a system reset shows.
+
+  wtn_acc_regs starts a network access only in a cycle with no APB access
+  phase, and a started access holds its place. The command port belongs to the
+  side that presented a waiting command until cmd_done. One write reaches the
+  registers per cycle, and at most one of the two ports strobes diag.read per
+  cycle, with read_word of that port. A command waiting at the port locks the
+  configuration registers for both ports.
 
 Changes to the plan
 -------------------
@@ -174,3 +323,18 @@ The design differs from the plan in these points. The reasons are the cases in
   that powers up selected cannot hold the clock mux on a parked clk_tst.
 * CHAIN_LEN must cover the domain's longest chain for a slice's signature to be
   independent of what ran before it. The plan assumed that without saying so.
+* The ATE framer is a unit of its own, wtn_ate, in the tester domain, with
+  wtn_dec and wtn_cmp below it. The plan placed the framer in wtn_seq. Every
+  crossing between clk_tst and clk_sys of an ATE session is then inside
+  wtn_ate, and wtn_seq stays a clk_sys unit.
+* wtn_seq is split into wtn_seq (session engine), wtn_seq_cmd (command decoder
+  and request checks) and wtn_seq_ate (ATE session), and the register network
+  of wtn_acc into wtn_tap, wtn_net and wtn_sib, so that no file grows past
+  about 600 lines of logic.
+* K_MIN is 20 + ceil(W / 2) tester cycles. The plan named its terms but gave no
+  figure, and the first figure, 12 + ceil(W / 2), was shorter than the measured
+  round trip of the capture handshake and the two clock switches.
+* With clk_tst parked just before an ABORT, the forced switch back to clk_sys
+  waits for the 16-cycle stopped-clock detector, so isolation is released up to
+  33 cycles after the ABORT write, above the limit of 24. The detector cannot be
+  shorter, because a running clk_tst may be as slow as 4 MHz.

@@ -23,7 +23,7 @@ it.
      - high
      - The slice load also primes the scan-in register from the new seed. A
        slice's signature depends only on its seed, mask and configuration.
-     - Top-level test same_slice: slice 3 alone, last in a KEYON session, after slice 5 and after an aborted slice 5, each equal to the model's signature. The diagnostic rerun is not built yet.
+     - Top-level test same_slice: slice 3 alone, last in a KEYON session, after slice 5 and after an aborted slice 5, each equal to the model's signature. Diagnostic half: top-level test diag_no_fail, where the rerun of slice 7 matches all 16 of the model's interval signatures of that slice alone, and diag_keyon, where the rerun of slice 13 after a 32-slice session matches the model's intervals 0 to 4.
    * - R2
      - A diagnostic rerun inside the failing session doubled it: 80,252 cycles for
        one 256 x 150 slice (limit 40,200), 1,323,166 for a KEYON session with one
@@ -31,7 +31,7 @@ it.
      - high
      - A failing slice ends its session on time. The rerun is a diagnostic session
        of its own after the release, with its own quiesce, PREDICT and irq.
-     - Top-level test slice_defects: a failing slice keeps CYCLES equal to PREDICT. The diagnostic session is not built yet, so its half has no test.
+     - Top-level test slice_defects: a failing slice keeps CYCLES equal to PREDICT. Top-level tests diag_defects and diag_keyon: the failing session of one 256 x 150 slice ends at 40,121 cycles and that of 32 slices at 1,282,911, with CYCLES, PREDICT and the port count equal, and the diagnostic session follows with its own PREDICT of 40,121, its own quiesce and IRQ_STATUS.DIAG at its edge E.
    * - R3
      - An interval record of 16 signatures could not locate a fault past pattern
        256 at 1024 patterns, and at chain_len 1 its 33 words arrived after the
@@ -40,7 +40,7 @@ it.
      - One three-word record per interval, streamed one interval ahead. RUN refuses
        a diagnostic configuration whose interval is shorter than one record's
        worst case. A late or bad record ends the session with ERR = OTP.
-     - Not built yet (diagnosis). The RUN refusal of a short diagnostic interval is in the reference model's configuration check only.
+     - Top-level test diag_long: a failure first seen at pattern 335 of 1,024 is located in interval 20, and at CHAIN_LEN 1 with 16 patterns the diagnostic session runs on time and locates interval 0. Top-level test diag_otp: a bad CRC on interval record 3 and a held PREADY on interval record 4, both fetched in mid-session, end the session at the last shift edge of that interval's unload window with ERR = OTP and DIAG.INVALID. The RUN refusal of a short diagnostic interval is in the reference model's configuration check only.
    * - R4
      - A PREADY timeout retried the record, which abandons an open APB4 transfer
        whose late PREADY then completes another transfer.
@@ -55,7 +55,7 @@ it.
      - high
      - The ATE start is a one-shot request, accepted or refused. Every ATE end
        sends an 'ended' event that clears the start bit and resets the framer.
-     - Not built yet (ATE compression).
+     - Top-level tests ate_abort, ate_abort_parked, ate_overrun, ate_tst_reset, ate_jtag_reset and ate_refused: after every ATE end through ABORT, STOP, an overrun, a tester reset or a JTAG reset, 600 cycles pass with no second quiesce. A start sent during an LBIST session is refused, and no quiesce follows that session. The watchdog and QACTIVE ends have no top-level ATE test. The wtn_seq unit bench ends ATE sessions by the watchdog at the enter and in a capture (ate_watchdog_enter, ate_watchdog_capture) and by QACTIVE (ate_wake), each followed by an LBIST session and no second quiesce.
    * - R6
      - A system reset alone with an unanswered QREQn raised it, which the protocol
        forbids, and a RUN in the first cycle after reset could request while
@@ -71,7 +71,7 @@ it.
      - high
      - The framer waits for a start code on ate_si after the tester has read
        'entered' through the TAP.
-     - Not built yet (ATE compression).
+     - Top-level tests ate_session_basic, ate_session_stagger, ate_session_short, ate_session_observe and ate_clock_stop: the start code is sent 0 to 19 tester edges after ENTERED is read through the TAP, ate_so equals the model on every care bit and every shift pulse falls on the tester edge of the framing table. ate_tst_reset sends it four tester edges after ENTERED is read over APB.
    * - R8
      - The abort path kept dom_se high while the domain was reset and clocked, so
        its synchronous reset did nothing, and a programmable settle could push
@@ -79,7 +79,7 @@ it.
      - high
      - dom_se falls at the pulse boundary with two settle edges before reset. The
        reset settle is fixed. Nothing programmable is on the abort path.
-     - Top-level tests abort_phases, abort_capture and abort_early: isolation released 12 cycles after the ABORT write in every phase tried, including every cycle of a capture window, with dom_se low for two edges before reset. The ATE half is not built yet.
+     - Top-level tests abort_phases, abort_capture and abort_early: isolation released 12 cycles after the ABORT write in every phase tried, including every cycle of a capture window, with dom_se low for two edges before reset. ATE half: top-level test ate_abort, ABORT and STOP in the start-code wait, a mask load, a warm-up, a shift and across a capture window (an ABORT completing 1 to 11 edges after dom_se falls, including between the launch and capture pulses) with clk_tst at 32 MHz, all within 24 cycles. ate_abort_parked parks clk_tst 1 and 30 cycles before the abort. With 1 cycle an ABORT takes 26 cycles to the release of isolation, above the limit of 24.
    * - R9
      - CYCLES counted from the synchronizer output while the limit is measured at
        the ports, so every session was off by the synchronizer depth. An ATE abort
@@ -94,7 +94,7 @@ it.
      - medium
      - COMP_CFG refuses K below K_MIN. An overrun holds the framer and ends the
        session through the abort path.
-     - Not built yet (ATE compression). K_MIN is computed in COMP_STATUS and checked by regs_reset at reset values only.
+     - K_MIN was first 12 + ceil(W / 2). The measured round trip (the framer's synchronizers in make test-unit-ate, the two clock switches of W + 14 to W + 18 clk_sys cycles in make test-unit-occ) did not fit it, so K_MIN is 20 + ceil(W / 2). Top-level tests tap_comp_status (K_MIN for six capture trains against the formula), ate_refused (K below K_MIN refused with K_SMALL) and ate_overrun (clk_tst at 80 MHz with K = K_MIN: OVERRUN, the abort path, and no shift pulse after those of pattern 0).
    * - R11
      - The phase-shifter separation was sized for 256 patterns, while RUN accepts
        32 x 1024, which takes 4,920,000 PRPG steps.
@@ -106,14 +106,14 @@ it.
        domain.
      - medium
      - A handshake whose source is reset in mid-transfer delivers nothing.
-     - wtn_sync_handshake unit bench, src_reset_sweep: a source reset at every offset after an accepted word delivers the whole word or nothing, never twice. The TAP itself is not built yet.
+     - wtn_sync_handshake unit bench, src_reset_sweep: a source reset at every offset after an accepted word delivers the whole word or nothing, never twice. The wtn_tap unit bench places trst_n at several offsets after an Update-DR of COMP_CFG (trst_transfer) and of a network segment (net_trst), and Test-Logic-Reset by TMS in mid-transfer (net_tlr): the system side sees the whole word or nothing, never twice. The top-level test ate_jtag_reset resets the JTAG domain in mid-session, but no top-level test places a JTAG reset just after an Update-DR.
    * - R13
      - The forced deselect of a stopped tester clock could cut a runt if the clock
        restarted at that moment.
      - medium
      - The tester parks clk_tst low and does not restart it while an ATE session
        ends. The forced deselect is used only on that path.
-     - wtn_occ unit bench, tester_park tests: forced deselect with clk_tst parked, no runt on any dom_clk.
+     - wtn_occ unit bench, tester_park tests: forced deselect with clk_tst parked, no runt on any dom_clk. Top-level tests ate_clock_stop and ate_abort_parked park clk_tst in and at the end of ATE sessions, and every dom_clk high phase equals a clk_sys or clk_tst half period with no shorter low phase.
    * - R14
      - In the vehicle tck and clk_tst never run, so synchronous resets leave the
        TAP, segment registers and handshake request flops at random values. A
@@ -123,7 +123,7 @@ it.
      - The TAP and the JTAG and tester control flops that feed clk_sys are reset
        asynchronously. The system domain ignores their requests while their
        synchronized reset is asserted.
-     - Not built yet (TAP, ATE framer). The rule is in the specification, and wtn_sync_handshake and wtn_clk_mux carry the asynchronous source reset. The wtn_sync_handshake bench, async_reset_no_clock, holds the source in reset with no source clock and a request flop set at power-up and sees nothing delivered. It would pass without the asynchronous clear too, because the destination synchronizer also resets to 1.
+     - Top-level test tap_trst_static: with tck and clk_tst static from time zero, trst_n and rst_tst_n held and then released, no request reaches the system domain, tdo_en stays 0 and the first scan reads IDCODE. It fails on a copy of rtl/ whose TAP, SIB, register network, handshake source and framer flags lose their asynchronous reset, because tdo_en is then high. The copy is not kept. wtn_sync_handshake and wtn_clk_mux carry the asynchronous source reset. The wtn_sync_handshake bench, async_reset_no_clock, holds the source in reset with no source clock and a request flop set at power-up and sees nothing delivered. It would pass without the asynchronous clear too, because the destination synchronizer also resets to 1.
    * - R15
      - A system reset in mid-shift released isolation, hold, bypass and test mode
        at once, while the domain still held scan data that its synchronous reset

@@ -140,7 +140,7 @@ Offset       Name            Access  Reset         Description
 0x048        DIAG_ROW        RW      0x0000_0000   Capture buffer row, bits [7:0], 0 to 149.
 0x04C        MISR_LO         RO      0x0000_0000   MISR bits [31:0], live.
 0x050        MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
-0x054        COMP_STATUS     RO      0x0000_0F00   ATE compression status.
+0x054        COMP_STATUS     RO      0x0000_1700   ATE compression status.
 0x060-0x070  DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
 0x080-0x090  ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
 ===========  ==============  ======  ============  ============================================
@@ -277,6 +277,30 @@ with pslverr low. A transfer completed with pslverr high changes no register.
 * pready is low whenever rst_sys_n is low and until the system domain has left
   reset. No APB transfer completes during a system reset.
 
+The register network reaches the same registers through a second port of the
+register file. Its accesses follow the rules above, with ERR in place of
+PSLVERR, and every network write counts as a full-word write. A network access
+starts only in a cycle without an APB access phase, so APB is applied first
+when both meet. An access that has started, such as a CMD write waiting for
+its answer or a DIAG_DATA read in its wait state, runs on beside later APB
+transfers. Only an APB CMD write ever waits for the network.
+
+==============================================  ==============================================
+Meeting on one register                         Outcome
+==============================================  ==============================================
+APB and network write in one cycle              The APB write is applied, the network write
+                                                in the next cycle. The network's value remains.
+Network write one or more cycles before APB     Both are applied in order. The APB value
+                                                remains.
+APB write and network read in one cycle         The read returns the value after the APB
+                                                write.
+CFG_* or ATE_MASK* write while a command of     Refused (PSLVERR or ERR), because the sequencer
+either side waits for its answer                checks the configuration meanwhile.
+W1C write of either side and a hardware set     The bit stays set.
+DIAG_DATA reads of both sides                   One RAM read per cycle, APB first. Both sides
+                                                read the row of the one DIAG_ROW register.
+==============================================  ==============================================
+
 FAULT and IRQ_STATUS bits are set by hardware and cleared by writing 1. When a
 hardware set and a clearing write meet in one cycle, the bit stays set. irq is
 high while any bit of IRQ_STATUS AND IRQ_EN is set. IRQ_STATUS.DONE is set at
@@ -305,7 +329,13 @@ configuration is invalid, and then set ERR to CFG. An accepted RUN or RUN_SLICE
 clears the fields that CLEAR clears, sets BUSY and writes PREDICT before the CMD
 write completes. Commands from APB and from the register network reach one
 command port. If both arrive in one cycle the APB command is taken first, and
-the network command is answered in the next cycle against the new state.
+the network command is answered in the next cycle against the new state. A
+command that arrives while the other side's command waits for its answer is
+presented to the sequencer in the cycle after that answer, so an APB CMD write
+behind a network command can hold pready low for up to 32 cycles. A RUN or
+RUN_SLICE accepted from either side starts the session, and RUN, RUN_SLICE and
+CLEAR from either side are refused while it runs. ABORT from either side ends
+it.
 
 A configuration is invalid when any of these holds:
 
@@ -478,6 +508,8 @@ QUIESCE (no answer yet)    The request is cancelled and PREDICT is rewritten to 
                            PREDICT and CYCLES 0.
 ENTER, SHIFT, CAPTURE,     x0 = a + 2, or the undisturbed x0 if that is earlier.
 SLICE_END                  PREDICT is rewritten to x0 + 10 + RESET_HOLD.
+ATE                        x0 is the first edge from a + 2 on at which dom_clk is
+                           back on clk_sys (see ATE session). PREDICT stays 0.
 EXIT, RELEASE              Nothing.
 =========================  =======================================================
 
@@ -580,6 +612,34 @@ ends the session at the end of that interval's unload window with ERR = OTP and
 DIAG.INVALID. The buffer reads through DIAG_ROW and DIAG_DATA0 to DIAG_DATA4 while
 no session runs. Row r holds unloading shift r.
 
+DIAG, IRQ_STATUS.DIAG and IRQ_STATUS.DONE are set together at edge E of the
+diagnostic session. A late or bad interval record k starts the exit at x0 equal
+to the last shift edge of window 16k + 16, and PREDICT is rewritten to
+x0 + 10 + RESET_HOLD before the exit starts. STATUS.ABORTED is not set by a
+record error. An ABORT in the diagnostic session follows the abort table and
+sets STATUS.ABORTED and DIAG.INVALID.
+
+The diagnostic session is started once the block is idle, its commands are
+answered and a RUN would not be refused for lockout or an open OTP transfer. It
+writes PREDICT and CYCLES and clears DONE, ABORTED and WAKE_SEEN, and it keeps
+PASS, FAIL, FAIL_MAP and ERR of the failing session. Its own final compare sets
+FAIL, FAIL_MAP and FAULT.DET like that of any slice.
+
+SLICE is set in every DIAG result. VALID is set when an interval snapshot
+mismatched, and then INTERVAL is the first such interval and PATTERN is
+16 x INTERVAL + 15. Otherwise both are 0. NO_FAIL is set when every interval was
+compared and matched, and INVALID when the session ended early. A session that
+located a failing interval and then ended early sets VALID and INVALID together,
+and INTERVAL, PATTERN and the capture buffer still give the first failing
+interval, because every earlier interval was compared and matched. Failing
+slices after the first one are not recorded. DIAG keeps its value until a
+CLEAR, an accepted RUN, RUN_SLICE or ATE start, or a system reset.
+
+DIAG_DATA reads 0 while DIAG.VALID is clear and while DIAG_ROW is at or above
+the CHAIN_LEN of the diagnostic session, rows 150 to 255 included, so it reads
+its reset value after a system reset or a CLEAR. A system reset clears
+STATUS.DIAG_PENDING, so a scheduled or running diagnostic session is dropped.
+
 ATE compression
 ---------------
 
@@ -601,7 +661,8 @@ Bits     Field       COMP_CFG (36 bits, shifted in from bit 0)
 [35]     STOP        End the running ATE session through the abort path.
 =======  ==========  =========================================================
 
-Capture-DR of COMP_CFG loads COMP_STATUS into bits [15:0] and zeros above.
+Capture-DR of COMP_CFG loads COMP_STATUS into bits [15:0], the dropped-update
+flag of the TAP section into bit 16 and zeros above.
 
 ATE session
 ^^^^^^^^^^^
@@ -614,6 +675,12 @@ or STATUS.DIAG_PENDING is set, during the reset lockout, while an OTP transfer
 is open, when CHAIN_LEN is 0 or above 150 or PATTERNS is 0, and when K is below
 K_MIN, which also sets COMP_STATUS.K_SMALL. A refusal changes nothing else.
 
+A refused request sets REFUSED and writes K_SMALL with whether its K was below
+K_MIN, so both describe the last start request. A start request that arrives
+while a RUN or RUN_SLICE command is being checked, or while a diagnostic session
+is being started, is refused as busy. RUNNING, OVERRUN and ENDED keep their
+values after the session until the next accepted request.
+
 An accepted request clears REFUSED, K_SMALL, OVERRUN, ENDED, ENTERED and
 RUNNING, sets REQUESTED, and clears the fields of STATUS and the registers that
 an accepted RUN clears. STATUS.BUSY and STATUS.ATE are set, PREDICT stays 0 and
@@ -622,7 +689,16 @@ denial, retries and timeouts, and edges 0 to 3 of the enter are those of an
 LBIST session. After edge 3 the clock controller switches dom_clk to clk_tst.
 When the switch is complete, REQUESTED is cleared, COMP_STATUS.ENTERED is set
 and STATUS.PHASE reads ATE. dom_si then comes from the decompressor until the
-session ends, and dom_se stays high except in capture windows.
+session ends, and dom_se stays high except in capture windows. The switch is
+requested at edge 3, and STATUS.PHASE reads ENTER until it is complete.
+
+A capture request of the framer runs the capture window of an LBIST session on
+clk_sys. dom_clk is first switched to clk_sys. Let a be the first edge at which
+that switch is complete. dom_se is cleared at a, train cycle t pulses at
+a + 3 + t, dom_se is set at a + 2 + T, and the switch back to clk_tst is
+requested at a + 3 + T, so edges a + 1, a + 2, a + 3 + T and a + 4 + T carry no
+pulse. The acknowledgment is sent in the cycle in which the switch back is
+complete.
 
 The session ends normally after the final unload period. It ends through the
 abort path on ABORT, STOP, an overrun, QACTIVE with WAKE_ABORT set, the ATE
@@ -631,10 +707,32 @@ watchdog fires when a clock switch or a capture has not completed within 256
 clk_sys cycles, and sets ERR = WATCHDOG and FAULT.INF. Every end other than the
 normal one sets STATUS.ABORTED.
 
+STOP, an overrun, a reset of the tester domain and a reset of the JTAG domain act
+as an ABORT at the first edge a that samples them in the system domain. QACTIVE
+acts as in an LBIST session. The ATE watchdog counts clk_sys edges from edge 3
+of the enter, or from the edge that samples a capture request, and acts as an
+ABORT at the 256th edge after it when dom_clk is not back on clk_tst by then.
+An abort source before edge 2 cancels the request as in an LBIST session, and
+the session then ends at edge 2 with CYCLES = 2. A denied quiesce and an entry
+timeout end an ATE session as they end an LBIST session. PREDICT stays 0 in
+every case. Once the framer's final unload has started the end, a later abort
+source changes nothing.
+
 At the end the clock controller first returns dom_clk to clk_sys. With clk_tst
 parked the stopped-clock detector forces the switch after 16 clk_sys cycles
-without a tester edge. Edge x0 of the exit is the first edge after the switch
-is complete, and from x0 on the exit timeline of an LBIST session applies, up
+without a tester edge. No dom_clk pulses while the clock controller switches in
+either direction, and at least one tester period separates the last pulse of
+one clock from the first pulse of the other. With clk_tst running at 32 MHz the
+switch to clk_sys is complete no later than 9 edges after the edge a that
+samples the end cause, so an ABORT releases isolation no later than a + 19.
+With clk_tst stopped the switch is complete no later than 20 edges after the
+last tester edge. A clock that stops just after the end cause leaves the switch
+incomplete until a + 23, and isolation is then released up to 33 cycles after
+the ABORT write, above the specification's limit of 24 cycles. These switch
+times are measured by make test-unit-occ. Edge x0 of the exit is the first
+edge after the switch is complete, and never earlier than a + 2 for an end through the abort path, so
+an abort in a capture window, where dom_clk is already on clk_sys, has
+x0 = a + 2. From x0 on the exit timeline of an LBIST session applies, up
 to qreq_n rising at E = x0 + 10 + RESET_HOLD. CYCLES counts from edge 0 to E as
 in LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and
 the ended event is sent, which clears COMP_CFG.START in the JTAG domain and
@@ -667,18 +765,21 @@ Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, no
   word. Bits [7:0], [15:8] and [23:16] are chain indices (255 = unused) and bits
   [25:24] the mode: 0 no mask, 1 mask the listed chains, 2 observe only the
   first listed chain and mask every other chain, 3 as 0. Bits [31:26] are
-  ignored. An index above 159 other than 255 selects no chain.
+  ignored. An index above 159 other than 255 selects no chain. In mode 2 a
+  first index that selects no chain leaves every chain masked.
 * Decompressor. The decompressor is a 64-bit LFSR with the PRPG's step
   function. It is cleared at the first mask-load edge c_p. Counting its warm-up
   and shift cycles from t = 0, the edge of cycle t sets
   S(t+1) = step(S(t)) ^ inj(ate_si), where inj places ate_si[k] at stage 8k and
-  S(0) = 0. A pattern offers 8 x (WARMUP + C) free variables.
+  S(0) = 0. A pattern offers 8 x (WARMUP + C) free variables. Every stage
+  depends on them from the eighth cycle on, so with WARMUP of 7 or more the
+  first shift can take any decompressor state.
 * Shift. Shift j puts DEC_i(S(WARMUP + j + 1)) into chain i, where DEC_i is
   the XOR of the three stages of row i of the decompressor phase shifter table.
   The shift pulse of shift j is a rising edge of every dom_clk at the tester
-  edge c_p + 5 + WARMUP + j, one edge after its ate_si sample. dom_se is high
-  and no dom_clk pulses in mask-load, warm-up and capture cycles other than
-  these.
+  edge c_p + 5 + WARMUP + j, one edge after its ate_si sample. No other tester
+  edge pulses dom_clk, and the only other pulses of a period are the clk_sys
+  capture trains of its capture window.
 * Unload. The shift pulses of period p unload the responses of pattern p-1.
   The value of dom_so just before the pulse of shift j is compacted and
   registered at that edge. ate_so[k] is the XOR of the chains i with
@@ -690,9 +791,13 @@ Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, no
 * Capture. The framer requests a capture from the system domain after the last
   shift pulse. The clock controller switches dom_clk to clk_sys, issues the
   CFG_CAPTURE trains with the same dom_se settling as in LBIST, switches back
-  and acknowledges. K_MIN = 12 + ceil((T + 4) / 2). If the acknowledgment has
-  not reached the framer by the last capture edge of the period, the framer
-  holds, COMP_STATUS.OVERRUN is set and the session ends through the abort path.
+  and acknowledges. K_MIN = 20 + ceil((T + 4) / 2) holds the request and
+  acknowledgment synchronizers, both clock switches (up to W + 18 clk_sys
+  cycles together with the capture window) and a margin of about two tester
+  cycles, with clk_tst at 32 MHz. If the acknowledgment has not reached the
+  framer by the last capture edge of the period, the framer holds,
+  COMP_STATUS.OVERRUN is set and the session ends through the abort path. A
+  faster tester clock can therefore overrun at K_MIN.
 
 After period PATTERNS, which has the final unload and no capture, the session
 ends through the exit sequence. Every end of an ATE session sends an 'ended'
@@ -700,6 +805,14 @@ event from the system domain that clears START and resets the framer, so a
 request is never taken twice. If clk_tst stops, the tester-domain logic holds
 its state and resumes on the next edge. The tester must park clk_tst low when it
 stops it.
+
+The capture request leaves the framer at the edge of the period's last shift
+pulse, c_p + 4 + WARMUP + C. An acknowledgment counts when the framer sees it at
+or before the last capture edge c_p + 3 + WARMUP + C + K, and the next period
+then starts at c_(p+1) as in the table. The framer reports the end of the final
+period at the edge of its last shift pulse. ATE_MASK is taken at the end of
+each mask load. It cannot change during a session, because writes to it are
+refused while STATUS.BUSY is set.
 
 TAP and register network
 ------------------------
@@ -737,7 +850,74 @@ SIB    Segment              Addresses
 
 APB and the network write one register file. When both write one register in
 the same cycle, the APB write is applied first and the network write in the
-next cycle, so the network's value remains.
+next cycle, so the network's value remains. Access rules lists every meeting.
+
+TAP timing
+^^^^^^^^^^
+
+The TAP controller, the instruction register and the data registers change on
+the rising edge of tck. tdo and tdo_en change on the falling edge, so tdo holds
+bit 0 of the selected shift stage through the rising edge that shifts it out.
+The instruction register is loaded at the rising edge that leaves Update-IR,
+and a COMP_CFG update is taken at the rising edge that leaves Update-DR.
+
+COMP_CFG transfers
+^^^^^^^^^^^^^^^^^^
+
+Every Update-DR of COMP_CFG hands the shifted word to a handshake into the
+system domain, which presents it there as one request. A word is delivered
+exactly once, or not at all when a JTAG reset tears it. Updates at least 10 tck
+cycles apart are never dropped, so a full 36-bit scan never is. An Update-DR
+that comes while the previous word is still in flight is dropped. It changes
+neither COMP_CFG nor the system domain, and it sets bit 16 of the next
+Capture-DR of COMP_CFG. That capture clears the flag.
+
+Capture-DR of COMP_CFG loads a copy of COMP_STATUS that the system domain
+refreshes in the tck domain whenever its handshake is idle. A capture therefore
+loads one whole COMP_STATUS value, never a mix of two, and a change of
+COMP_STATUS is loaded by every capture that comes 16 or more tck cycles after
+it, with clk_sys at 64 MHz and tck at 16 MHz. Both figures are checked by make
+test-unit-tap.
+
+The ended event of the system domain reaches the tck domain through a pulse
+synchronizer and clears COMP_CFG.START. An update taken at the same edge wins.
+Because every update sends the word shifted in by its own scan, START has no
+further effect in the JTAG domain.
+
+Register network transfers
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Seen from tdo, the chain holds SIB0, the segment of SIB0 when it is open, SIB1,
+the segment of SIB1, and so on up to SIB3 and its segment next to tdi. Its
+length is 4 bits plus 46 for every open SIB, and a segment shifts bit 0 first.
+Capture-DR loads each SIB bit from its update stage, and Update-DR loads the
+update stage from the SIB bit. A segment is in the chain for a scan when its SIB
+was open at the start of the scan, so the scan that opens a SIB does not reach
+its segment and the scan that closes one still does.
+
+Every Update-DR sends the words of all the segments that were in the chain in
+one transfer. The system domain takes them in SIB order, one access after the
+other, so a later segment sees the outcome of the earlier ones, and returns
+the answers of all of them together. A word whose ADDR is outside its segment's
+range is not applied and answers ERR. At Capture-DR an open segment loads
+WRITE = 0, the ADDR of its last word, the DATA of its last read and ERR, which
+is set when its last access was refused. A write leaves DATA unchanged, and a
+refused read sets it to 0. A read of an address outside the segment, such as
+ID, changes nothing and serves where a scan must send a word without effect.
+
+An answer is loaded by a Capture-DR that follows its Update-DR after at least
+24 tck cycles in Run-Test/Idle, with clk_sys at 64 MHz and tck at 16 MHz (make
+test-unit-tap). A transfer with a CMD write can need up to 4 tck cycles more,
+the 16 clk_sys cycles the sequencer may take to answer, which the unit bench
+does not measure. A Capture-DR that comes before the answer loads ERR set and
+DATA 0, and a later capture loads the answer. Updates at least 32 tck cycles
+apart are never dropped, so a scan that reaches a segment never is. An
+Update-DR that comes while a transfer is still outstanding is dropped. It sends
+nothing and sets ERR in the next Capture-DR of each segment that was in the
+chain, and that capture clears the flag. A system reset that
+comes while the system domain works through a transfer drops the words not yet
+applied, and the transfer then answers ERR for each of its segments. A transfer
+still in its handshake when a system reset comes is applied after that reset.
 
 Resets
 ------
@@ -753,7 +933,12 @@ system domain. The dom_clk outputs run from the fourth such edge when the clock
 mux was on clk_sys. At power-up the mux state is unknown, so they may need up to
 8 edges, and rst_tst_n must be asserted together with rst_sys_n at power-up,
 because a tester half that powers up selected with clk_tst parked would
-otherwise hold the mux until the system reset ends. The values are:
+otherwise hold the mux until the system reset ends. When the mux was on
+clk_tst, the dom_clk outputs run on clk_sys from the twelfth such edge at the
+latest with clk_tst running at 32 MHz, and with clk_tst parked from the fourth
+such edge or the 20th edge after the last tester edge, whichever is later
+(make test-unit-occ). The stopped-clock detector is reset only with the tester
+domain, so it keeps counting through a system reset. The values are:
 
 * dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
 * dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data
@@ -776,6 +961,14 @@ compactor and drives ate_so to 0. The system domain sees the reset through a
 synchronizer and ends a running ATE session through the abort path. An LBIST
 session is not affected.
 
+Inside the tester domain the reset acts through a two-stage synchronizer on
+clk_tst, so ate_so is 0 from the third clk_tst edge that samples rst_tst_n low.
+The framer's flags toward the system domain (running, done, overrun and the
+capture request) are cleared at once, also with clk_tst stopped. After the
+reset the framer waits for ENTERED to be low before it can be armed again, so a
+start code sent while the interrupted session ends is ignored, and the next
+session is started as usual.
+
 JTAG domain
 ^^^^^^^^^^^
 
@@ -783,3 +976,18 @@ trst_n low, or the TAP reaching Test-Logic-Reset, selects IDCODE, clears
 COMP_CFG and closes every SIB. tdo_en is 0. A running ATE session ends through
 the abort path. An LBIST session is not affected. A transfer to the system
 domain that is torn by the reset is not delivered.
+
+trst_n resets the TAP controller, the instruction register, COMP_CFG, tdo_en,
+the SIBs, the segments and the requests of the COMP_CFG and network handshakes
+asynchronously, so they are cleared while tck is stopped. Test-Logic-Reset reached through tms clears them at the tck edge
+that enters it. The system domain sees the JTAG reset through a two-stage
+synchronizer and takes no COMP_CFG request while it is asserted. A word in
+flight when the reset comes is delivered whole or not at all, never twice. The
+reset also clears the tck-side copy of COMP_STATUS and restarts its refresh, so
+the first Capture-DR of COMP_CFG after the reset, which follows an instruction
+scan, loads the current value.
+
+The words of a network transfer in flight when a JTAG reset comes are applied
+all together or not at all, and never twice. Words that have reached the
+system domain are applied, but their answer is dropped, so every segment
+captures 0 the first time it is in the chain after the reset.

@@ -19,6 +19,10 @@ register header   make test-regs              Offsets, fields, writable masks an
 reference model   make test-model             CRC vectors, PRPG and MISR properties, table sanity,
                                               phase-shifter separation by discrete logarithms,
                                               PREDICT budgets, four-valued X check of the masks.
+ATE model         make test-ate-model         Decompressor against a bit-serial LFSR, seed solver
+                                              against the GF(2) rank, compactor modes, framing
+                                              edge by edge, mask words against X on ate_so, the
+                                              encoding figure.
 core under test   make test-cut               The core under test's RTL against kyupy on its
                                               netlist, 1,536 random patterns in six capture
                                               configurations.
@@ -36,8 +40,19 @@ wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an i
                                               interval compares and their timing.
 handshake         make test-unit-sync         Traffic, source reset at every offset, source held
                                               in asynchronous reset with no clock, destination
-                                              resets.
-top level         make test-top               The LBIST tests below against the model.
+                                              resets with words in flight.
+wtn_ate           make test-unit-ate          Framer, decompressor and compactor against an
+                                              independent model of the framing equations: start
+                                              code, shift pulse edges, mask modes, capture
+                                              handshake, overrun, stopped and reset tester clock.
+wtn_diag          make test-unit-diag         Scheduling, first failing interval, buffer rows and
+                                              freeze, NO_FAIL, INVALID, reads at every row and
+                                              out of range, reset with a rerun pending.
+wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_CFG transfers and
+                                              COMP_STATUS capture, the SIB network and its
+                                              segments, APB and network meetings, JTAG resets.
+top level         make test-top               The LBIST, diagnosis, ATE and TAP tests below
+                                              against the model.
 ================  ==========================  ================================================
 
 Top-level tests
@@ -82,7 +97,96 @@ regs_reset       Reset value of every register.
 regs_access      Access types and every PSLVERR case, configuration writes
                  during a session.
 regs_w1c         W1C against a hardware set in the same cycle.
+diag_defects     The stuck-at and the slow-to-rise defect in slice 7 with
+                 CFG_DIAG.ENABLE, each in its own pair of sessions. The failing
+                 session ends at PREDICT, then the diagnostic session runs with
+                 its own PREDICT and DIAG_SESSION. DIAG, IRQ_STATUS.DIAG at edge
+                 E and all 150 buffer rows equal the model's, which simulates
+                 the same defect with kyupy.
+diag_keyon       KEYON of 32 slices at 256 x 150 in which slice 13 fails from
+                 interval 5, within its limit, then its diagnostic session.
+diag_no_fail     The defect removed between the sessions: DIAG.NO_FAIL and a
+                 buffer that reads 0.
+diag_long        A failure first seen at pattern 335 of 1,024, and CHAIN_LEN 1
+                 with 16 patterns.
+diag_otp         A bad interval record CRC and a held PREADY on an interval
+                 record in mid-session: ERR = OTP, DIAG.INVALID, the exit at the
+                 end of that interval's unload window, OTP_OPEN afterwards.
+diag_control     Commands and configuration writes refused while the rerun is
+                 scheduled and while it runs, ABORT in the diagnostic session,
+                 and a system reset with DIAG_PENDING set followed by a
+                 DIAG_DATA read in the first cycle after it.
+diag_buffer      DIAG_DATA refused while a session runs, every row against the
+                 model with one wait state, rows 150 and 255, reads after CLEAR.
+watchdog         The sequencer's shift counter held by a testbench force in
+                 window 0: the watchdog exit starts at PREDICT + 3, ERR =
+                 WATCHDOG, FAULT.INF, then the abort-path exit edge by edge.
 ===============  ==============================================================
+
+ATE and TAP tests
+-----------------
+
+These top-level tests drive the TAP through a JTAG driver that tracks the TAP
+state and checks tdo_en at every rising tck edge, and the ATE pins through a
+tester model that drives ate_si from a stream, compares ate_so just before each
+rising clk_tst edge under the stream's care bits, and records which tester
+edges carry a dom_clk pulse. The ATE cases (ate_basic, ate_stagger, ate_short,
+ate_observe) come from dv/model/gen_ate_case.py. The other ATE tests drive a
+random stream after the start code and judge control and timing only. STOP is
+prepared in Pause-DR, so that its Update-DR lands at a chosen tester edge, and
+its abort time is counted from the first clk_sys edge after the rising tck edge
+that leaves Update-DR.
+
+====================  =========================================================
+Test                  Checks
+====================  =========================================================
+tap_idcode_bypass     IDCODE after trst_n, after Test-Logic-Reset by tms and
+                      after a second trst_n. The IR capture 0b0001 and the data
+                      register length and capture of all 16 codes, BYPASS for
+                      the unused ones.
+tap_comp_status       COMP_STATUS through Capture-DR of COMP_CFG equals the APB
+                      value at reset, for six CFG_CAPTURE values with K_MIN
+                      against the formula, and after two refusals.
+tap_trst_static       tck and clk_tst never toggle. With trst_n and rst_tst_n
+                      held low and then released, qreq_n stays high, tdo_en
+                      stays 0 and every configuration register, STATUS,
+                      COMP_STATUS, ERR and IRQ_STATUS keep their reset values.
+                      The first scan once tck runs reads IDCODE.
+ate_session_basic,    One full ATE session of the case: ate_so equal to the
+ate_session_stagger,  model on every care bit, a shift pulse at exactly the
+ate_session_short,    tester edges of the framing table, ENTERED, RUNNING,
+ate_session_observe   ENDED, STATUS.ATE and DONE, no PASS, PREDICT 0, CYCLES
+                      equal to the port count, no second quiesce. Then
+                      RUN_SLICE 7 of run_slice_7 matches the model.
+ate_clock_stop        The ate_basic session with clk_tst parked for 40 to 100
+                      clk_sys cycles in a shift, in a capture window and in a
+                      mask load: unchanged ate_so and pulse edges.
+ate_abort             ABORT and STOP in the start-code wait, a mask load, a
+                      warm-up and a shift, and at 24 clk_sys offsets around
+                      the capture window of period 2, which place an ABORT 1
+                      to 11 edges and a STOP 0 to 12 edges after dom_se falls,
+                      with clk_tst at 32 MHz: dom_rst_n asserted and isolation
+                      released at most 24 cycles after the abort, dom_se low
+                      two edges before dom_rst_n, ABORTED, ENDED, no second
+                      quiesce.
+ate_abort_parked      The same phases with clk_tst parked 1 and 30 cycles
+                      before the abort, against the same limit.
+ate_overrun           clk_tst at 80 MHz with K = K_MIN: OVERRUN, ABORTED, and
+                      the shift pulses of pattern 0 only.
+ate_refused           A start during an LBIST session (which runs on
+                      unchanged), K below K_MIN, CHAIN_LEN 0 and 151, PATTERNS
+                      0 and a start in the reset lockout: REFUSED, K_SMALL
+                      only for K, STATUS unchanged, no quiesce. STOP with no
+                      session is ignored, and a valid start is then accepted.
+ate_tst_reset         rst_tst_n in a shift: ate_so 0, the end through the abort
+                      path. A new session requested as the tester reset
+                      ends, with the start code sampled four tester edges
+                      after ENTERED is read over APB. An LBIST session with a
+                      tester reset in it keeps its timeline.
+ate_jtag_reset        trst_n and Test-Logic-Reset by tms in a shift end the
+                      session through the abort path. An LBIST session with a
+                      trst_n pulse in it keeps its timeline.
+====================  =========================================================
 
 Cover points
 ------------
@@ -103,21 +207,54 @@ them, not by a coverage tool: the coverage target is not built yet.
 * System reset in mid-session, in mid-handshake and with a RUN in the first
   cycle after it (reset_session, reset_handshake, unit seq reset).
 * The tester clock parked in mid-shift and restarted (unit occ tester_park).
+* A diagnostic session that locates an interval, finds none, ends on a bad or
+  late interval record, is aborted, and is dropped by a system reset while
+  scheduled and while running (diag_defects, diag_no_fail, diag_otp,
+  diag_control).
+
+ATE encoding
+------------
+
+The seed solver of the reference model encodes a test cube when the care bits
+form a consistent linear system over the 8 x (WARMUP + C) ate_si bits of its
+pattern, and every solution is checked by simulating the decompressor forward.
+The cubes have a care count drawn uniformly from 1 to 360 (1.5% of the 24,000
+cells), on distinct uniformly drawn cells with random values. The requirement's
+target is that at least 98% of them encode.
+
+=====  ======  ======  =======  ============  ===================
+C      WARMUP  Cubes   Encoded  Target        Measured by
+=====  ======  ======  =======  ============  ===================
+150    7       1,000   100.0%   at least 98%  make test-ate-model
+150    4       1,000   95.5%    none          make test-ate-model
+=====  ======  ======  =======  ============  ===================
+
+The figure at WARMUP = 7 is the one that counts, because from that warm-up on
+the first shift can take any decompressor state. At WARMUP = 4 a chain whose
+three decompressor stages are all still empty at the first shift cannot take
+a 1 there, and such cubes fail.
+
+The model cases ate_basic, ate_stagger, ate_short and ate_observe are written by
+dv/model/gen_ate_case.py from encoded cubes. With C = 8 the chain tails start
+unknown and stay unknown through the captures of the core under test, so in
+ate_short only the channels whose chains are all masked carry known values.
 
 Mutants
 -------
 
-dv/mutants/mutants.tsv lists one-line RTL mutants, deliberate test bugs that
+dv/mutants/mutants.tsv lists 30 one-line RTL mutants, deliberate test bugs that
 are applied only to a copy of rtl/ by make mutants, with the test that must
-catch each. The lines were drawn with shuf from each built unit, half of them
-in control logic, and the fault comes from a fixed operator list in
+catch each. The lines were drawn with shuf from each unit, half of them in
+control logic, and the fault comes from a fixed operator list in
 scripts/mutants.py. Two rows are waived as equivalent, with the reason in the
-table. The three units not built yet (wtn_dec, wtn_cmp, wtn_diag) get their
-seven rows when they are built.
+table. A row whose line was removed from the RTL leaves the table, and a new
+row is drawn for its unit.
 
 Not covered yet
 ---------------
 
-ATE compression, diagnosis and the TAP are not built, so their tests, the
-encoding target and the TAP reset cases of the design review have no test yet.
-The diagnosis tests of the wtn_seq bench fail and are listed as known issues.
+The register network's segments are tested in the wtn_tap unit bench only. The
+top-level test tap_idcode_bypass checks the closed chain length. The top-level
+ATE tests do not end a session by the ATE watchdog or by QACTIVE, which the
+wtn_seq unit bench does. The encoding figure is measured on the reference model,
+and the top-level ATE sessions use patterns encoded by it.

@@ -32,9 +32,23 @@ case $unit in
     checkers=(wtn_sync_chk)
     bench=(dv/unit/sync/sync_tb.sv)
     ;;
+  tap)
+    checkers=(wtn_tap_chk wtn_sync_chk wtn_acc_chk wtn_net_chk)
+    bench=(dv/unit/tap/tap_tb.sv)
+    # the network tests make one c++ file that takes minutes at -Os
+    cflags=(-CFLAGS -O0)
+    ;;
+  diag)
+    checkers=(wtn_diag_chk)
+    bench=(dv/unit/diag/diag_tb.sv)
+    ;;
   gold)
     checkers=(wtn_gold_chk)
     bench=(dv/unit/gold/gold_otp_pkg.sv dv/unit/gold/gold_otp.sv dv/unit/gold/gold_tb.sv)
+    ;;
+  ate)
+    checkers=(wtn_ate_chk wtn_dec_chk wtn_cmp_chk wtn_sync_chk)
+    bench=(dv/unit/ate/ate_tb.sv)
     ;;
   *)
     echo "unknown unit $unit"
@@ -45,7 +59,14 @@ for checker in "${checkers[@]}"; do
   sources+=("$rtl/chk/$checker.sv")
 done
 
-if ! verilator --binary -j 0 "${cflags[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# COVERAGE=1 counts lines, branches and cover points, one data file per test and seed
+coverage=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line --coverage-user)
+fi
+mkdir -p "$build/cov"
+
+if ! verilator --binary -j 0 "${cflags[@]}" "${coverage[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ps/1ps --top-module "${unit}_tb" -y "$rtl" -y "$rtl/chk" +libext+.sv \
     -Mdir "$build/obj" -o "${unit}_tb" "${sources[@]}" "${bench[@]}" >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
@@ -57,6 +78,9 @@ if [[ ${1:-} == --build-only ]]; then
 fi
 
 selected=("$@")
+if [[ ${#selected[@]} -eq 0 ]]; then
+  rm -f "$build"/cov/*.dat
+fi
 passed=0
 failed=0
 known=0
@@ -70,10 +94,12 @@ while read -r name seed; do
     args+=(+image="$build/otp_$seed.hex")
   fi
   # source flops power up at random values, as they do in silicon with tck and clk_tst stopped
-  if [[ $unit == sync ]]; then
+  if [[ $unit == sync || $unit == tap ]]; then
     args+=(+verilator+rand+reset+2 +verilator+seed+"$seed")
   fi
   log="$build/${name}_$seed.log"
+  args+=(+verilator+coverage+file+"$build/cov/${name}_$seed.dat")
+  rm -f "$build/cov/${name}_$seed.dat"
   timeout 600 "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1
   if grep -q "^PASS $name" "$log"; then
     passed=$((passed + 1))

@@ -4,26 +4,37 @@ Watton-LBIST is an in-field logic BIST and scan-compression subsystem for one
 digital domain of a radar transceiver. It drives 160 scan chains of up to 150
 flops from a 64-bit PRPG with phase shifter, compacts them into a 64-bit MISR,
 clocks launch-on-capture through four capture groups, and runs LBIST sessions
-that are sliced, aborted and timed to the cycle. The RTL is SystemVerilog
+that are sliced, aborted and timed to the cycle. A tester reaches the same
+chains through 8 ATE channels with 20x compression, and a failing slice is
+rerun by itself to locate its first failing interval. The RTL is SystemVerilog
 written by hand. The specification is doc/interface.rst.
 
 ```
-              APB4 slave                 TAP (not built yet)
-                  |                            |
-              +---v----------------------------v--+
-              |              wtn_acc              |---> irq, fault_det, fault_inf
-              +----------------+------------------+
+          APB4 slave                                   TAP (tck)
+              |                                           |
+          +---v-------------------------------------------v---+
+          |  wtn_acc: register file, wtn_tap, wtn_net/wtn_sib |---> irq, fault_det, fault_inf
+          +----------------+---------------------------+------+
    OTP APB4  +----------+  +---v---------------+  +----------+
   <--------->| wtn_gold |<>|      wtn_seq      |<>| wtn_qch  |<---> Q-Channel
-             +----------+  +--+-----+-------+--+  +----+-----+
-                              |     |       |          +---> dom_rst_n
-                    +---------v+    |    +--v-------+
-         dom_si <---| wtn_prpg |    |    | wtn_occ  |---> dom_clk[3:0]
-                    +----------+    |    +----------+
-             +----------+     +-----v----+
-             | wtn_xctl |---->| wtn_misr |<--- dom_so
-             +----+-----+     +----------+
-                  +---> dom_test_mode, dom_iso_en, dom_hold_en, dom_mem_bypass
+             +----------+  +--+-----+----+--+--+  +----+-----+
+                              |     |    |  |          +---> dom_rst_n
+                    +---------v+    |    |  +--------------+
+         dom_si <---| wtn_prpg |    |    |    +----------+  |
+            ^       +----------+    |    +--->| wtn_occ  |--+--> dom_clk[3:0]
+            |   +----------+  +-----v----+    +----^-----+
+            |   | wtn_xctl |->| wtn_misr |<-- dom_so  | clk_sys, clk_tst
+            |   +----+-----+  +----+-----+           |
+            |        |             v                 |
+            |        |       +-----------+           |
+            |        |       | wtn_diag  | capture buffer (3 RAM macros)
+            |        |       +-----------+           |
+            |        +---> dom_test_mode, dom_iso_en, dom_hold_en, dom_mem_bypass
+            |                                        |
+            |   +------------------------------------+---+
+            +---| wtn_ate: framer, wtn_dec, wtn_cmp      |<--- ate_si[7:0]
+                |       (clk_tst)                        |---> ate_so[7:0]
+                +----------------------------------------+
 ```
 
 ## Features
@@ -32,21 +43,21 @@ written by hand. The specification is doc/interface.rst.
 |---|---|
 | LBIST sessions: RUN_SLICE, KEYON, slice load, shift and capture windows, PREDICT and CYCLES | built, tested at the top level |
 | ABORT in every phase, Q-Channel denial, retry, timeouts, wake abort, watchdog | built, tested at the top level |
-| OTP record fetch and prefetch, CRC-32, retries, PREADY timeout | built, unit and top-level tests |
-| Clock controller: capture trains of 1 to 4 pulses, group mask, stagger, stop at a pulse boundary | built, unit tests |
-| Clock mux between clk_sys and clk_tst with the stopped-clock escape | built, unit tests |
-| APB4 register file and C header (sw/wtn_regs.h) | built, tested |
-| ATE compression (framer, wtn_dec, wtn_cmp), COMP_CFG | specified, not built yet |
-| Diagnosis (wtn_diag, capture buffer) | specified, not built yet |
-| TAP and SIB register network | specified, not built yet |
+| OTP record fetch and prefetch, CRC-32, retries, PREADY timeout, interval record stream | built, unit and top-level tests |
+| Clock controller: capture trains of 1 to 4 pulses, group mask, stagger, stop at a pulse boundary | built, unit and top-level tests |
+| Clock mux between clk_sys and clk_tst, tester pulses on request, stopped-clock escape | built, unit and top-level tests |
+| ATE compression: COMP_CFG, start code, framer, decompressor (wtn_dec), X-tolerant compactor (wtn_cmp), capture on clk_sys | built, unit and top-level tests |
+| Diagnosis: diagnostic session, first failing interval, 160 x 150 capture buffer | built, unit and top-level tests |
+| TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
+| APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, file list rtl/wtn.f, bound checkers in rtl/chk (rtl/chk/wtn_chk.f) |
-| dv/ | core under test (dv/cut), reference model (dv/model), testbenches (dv/tb, dv/unit), test cases (dv/tests/cases) |
-| doc/ | specification (interface.rst), design description, design review, constant tables |
+| dv/ | core under test (dv/cut), reference model (dv/model), testbenches (dv/tb, dv/unit), test cases (dv/tests/cases), mutant table (dv/mutants) |
+| doc/ | specification (interface.rst), design description, design review, test plan, constant tables |
 | sw/ | C register header and its test |
 | syn/ | elaboration checks, OpenROAD flow configuration and SDC for IHP SG13G2 |
 | scripts/ | constant-table generator, mutant runner, CI summary |
@@ -59,12 +70,13 @@ galois and kyupy, and gcc.
 ```
 make lint     # Verilator -Wall and slang on rtl/wtn.f, with and without the checkers
 make elab     # Yosys: no unintended latch, loop, undriven or multiply driven net
-make test     # register header, reference model, core under test, unit and top-level tests
+make test     # register header, reference models, core under test, unit and top-level tests
 make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
 ```
 
-The CI entry is `.ci/run`, which installs the Python packages and runs
-`make ci` (lint, elab, test and mutants).
+The CI entry is `.ci/run`, which installs the packages it uses and runs
+`make ci`. That runs lint, elab, every suite of make test and mutants side by
+side (scripts/ci.sh) and ends with one 'N passed, N failed' line.
 
 ## Measured results
 
@@ -74,64 +86,69 @@ Every figure below was measured by the make target named with it.
 |---|---|---|---|
 | One RUN_SLICE of 256 patterns at 150 shift and 6 capture cycles, QACCEPTn to QREQn | 40,121 cycles | 40,200 | make test-top (run_slice) |
 | KEYON session of 32 such slices | 1,282,911 cycles | 1,290,000 | make test-top (keyon) |
-| Every LBIST session: port count equal to CYCLES, PREDICT and the model's PREDICT | yes, in every top-level test | equal | make test-top |
-| ABORT write to isolation release, every phase tried | 12 cycles | 24 | make test-top (abort_phases, abort_capture) |
+| Every LBIST and diagnostic session: port count equal to CYCLES, PREDICT and the model's PREDICT | yes, in every top-level test | equal | make test-top |
+| ABORT write to isolation release, every LBIST phase tried | 12 cycles | 24 | make test-top (abort_phases, abort_capture) |
+| ABORT write to isolation release in every ATE phase, clk_tst at 32 MHz | 12 to 18 cycles | 24 | make test-top (ate_abort) |
+| ABORT write to isolation release, clk_tst parked 1 cycle before the ABORT | 26 cycles | 24 | make test-top (ate_abort_parked), a miss |
+| Same, clk_tst stopping 0 to 4 cycles after the ABORT (worst case) | 33 cycles | 24 | make test-unit-occ, a miss |
 | Final unload to fault_det | 3 cycles | 8 | make test-top (slice_defects) |
+| Failing slice with diagnosis enabled: failing session and diagnostic session, each | 40,121 cycles, CYCLES = PREDICT | 40,200 | make test-top (diag_defects) |
+| KEYON of 32 slices with one failing slice, then its diagnostic session | 1,282,911 cycles | 1,290,000 | make test-top (diag_keyon) |
 | Stuck-at coverage of the core under test, 8,192 patterns | 98.35% | at least 95% | make faultcov |
 | Launch-on-capture transition coverage, 8,192 patterns | 89.99% | at least 85% | make faultcov |
+| Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
+| Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Test cubes encoded into decompressor seeds | not measured, ATE compression not built | at least 98% | none yet |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
 unobserved. Faults on the scan-enable, reset and test-mode logic are not in
-the list, because the capture netlist ties those signals.
+the list, because the capture netlist ties those signals. The encoding figure
+at WARMUP = 4 is 95.5% on the same cubes; WARMUP = 7 is the smallest warm-up at
+which every decompressor stage holds free variables by the first shift.
 
 ## Synthesis and layout
 
 `make synth` and `make pnr` run the stock OpenROAD flow on IHP SG13G2 in
 build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
-full size. clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz, asynchronous to
-each other. Every port has separate minimum and maximum delays. The clock
-gates are sg13g2_slgcp_1 cells, and the two gated outputs of the clock mux are
-generated clocks. `make gl` starts the synthesized netlist from X in Icarus
-with the kit's cell models and checks that every control output is known after
-reset (17 checks). Neither target is part of CI.
+full size and the capture buffer on three RM_IHPSG13_1P_256x64 macros. clk_sys
+is 64 MHz, clk_tst 32 MHz and tck 16 MHz, asynchronous to each other. Every
+port has separate minimum and maximum delays. The clock gates are
+sg13g2_slgcp_1 cells, and the two gated outputs of the clock mux are generated
+clocks (clk_mux_sys, clk_mux_tst). Neither target is part of CI.
 
-| Figure | Value | Measured by |
-|---|---|---|
-| Cells after synthesis | 18,419 | make synth |
-| Cell area after synthesis | 273,133 um2 | make synth |
-| Setup slack before placement (ideal clocks), slow / fast | 2.31 / 4.60 ns | make synth |
-| Router DRC violations at the end of detailed routing | 0 | make pnr |
-| Antenna violations after detailed routing | 4 | make pnr |
-| Setup slack after routing, slow / fast | 1.99 / 4.46 ns | make pnr |
-| Hold slack after routing, slow / fast | 0.12 / 0.09 ns | make pnr |
-| Netlist from X: control outputs known after reset | 17 of 17 checks | make gl |
+| Figure (make synth, current RTL) | Value |
+|---|---|
+| Cells after synthesis, RAM macros included | 23,985 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 639,414 um2 |
+| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 2.67 / 4.75 ns |
+| Setup slack, clk_tst, slow / fast | 14.91 / 15.33 ns |
+| Setup slack, tck, slow / fast | 29.87 / 30.68 ns |
+| Setup slack, clk_mux_sys and clk_mux_tst, slow | 9.71 and 20.56 ns |
 
-The layout figures are from the current RTL with a hold margin of 0.3 ns. A
-first layout with a margin of 0.2 ns, on the RTL before the last fixes of this
-release, missed hold by 0.03 ns at the fast corner after routing, because the
-routed wiring took 0.23 ns off the clock-mux paths after repair. The netlist
-check ran on that earlier synthesized netlist and has not been run again. The
-finish stage, KLayout DRC and LVS and a top-level test on the routed netlist
-have not been run.
+No path fails setup at 64, 32 or 16 MHz. Hold is not meaningful before clock
+tree synthesis: the RAM macros' 0.99 ns hold time gives -0.73 ns at their data
+pins with ideal clocks, which the flow repairs after placement.
+
+`make pnr` has not been run on the current RTL, because syn/config.mk has no
+macro placement or power grid for the RAM macros yet. The last layout, of the
+RTL before ATE compression, diagnosis and the TAP were built (18,419 cells),
+met setup and hold at both corners with 0 router DRC violations and 4 antenna
+violations. `make gl` (the synthesized netlist started from X in Icarus) has
+not been run on the current RTL either.
 
 ## Known issues
 
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- ATE compression (framer, wtn_dec, wtn_cmp, COMP_CFG) is not built yet. ate_so is held at 0, COMP_STATUS reports only K_MIN, and the encoding target is not measured.
-- Diagnosis (wtn_diag, capture buffer, diagnostic session) is not built yet. DIAG and DIAG_DATA read 0, and the tests diag and diag_no_fail of the wtn_seq bench fail for that reason.
-- The TAP and the SIB register network are not built yet. tdo and tdo_en are held at 0. Review cases R12 and R14 have no test.
-- The interval compare of wtn_misr is reached only by a diagnostic session, which is not built, so only the wtn_misr unit bench exercises it.
-- The coverage and formal targets of the requirements are not set up yet. They join CI once every unit runs at the top level.
-- The session watchdog cannot be triggered by a correct design, so no test has made it fire.
-- In ATE mode, not built yet, a system reset while the tester clock owns the domain with clk_tst parked brings the group clocks back only about 21 cycles after the reset ends, and a stop takes two to three tester pulses. The ATE abort time has not been measured.
-- The routed layout has 4 antenna violations after detailed routing, which the flow's antenna repair before detailed routing did not foresee. make pnr does not repair them yet.
-- wtn_sync_handshake, which the TAP and the ATE framer will use, loses a word that its source accepts in the first cycles after a reset of the destination alone, and the source is not told. The test dst_reset_no_loss of its bench fails for that reason.
+- An ABORT with clk_tst parked just before it, or stopping just after it, takes 26 to 33 cycles to isolation release, above the specification's limit of 24. The clock must come back to clk_sys before the domain can be reset, and with no tester edge that waits for the 16-cycle stopped-clock detector, which cannot be shorter while a running clk_tst may be as slow as 4 MHz. With clk_tst running the figure is 12 to 18 cycles. The test ate_abort_parked fails for this reason.
+- make pnr has no macro placement or power grid for the capture-buffer RAM macros, so the current RTL has not been placed and routed. The last layout had 4 antenna violations after detailed routing that the flow's repair did not foresee.
+- The coverage and formal targets of the requirements are not part of CI yet.
+- The top-level ATE tests do not end a session by the ATE watchdog or by QACTIVE; the wtn_seq unit bench does. No top-level test places a JTAG reset just after an Update-DR; the wtn_tap unit bench does.
+- COMP_CFG.START is cleared by the end of a session, but Capture-DR of COMP_CFG loads COMP_STATUS, so START cannot be read back. Tests check instead that no second quiesce follows.
+- A trst_n pulse shorter than one clk_sys period with tck running can be missed by the JTAG reset synchronizer, so a running ATE session may then not be aborted.
+- Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
-- CI (.ci/run) took 19 to 22 minutes on 8 cores, against an aim of ten. The reference model's checks, the fault simulation and the core under test's netlist check take about 8 of them.
-- The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON test takes about 90 seconds.
+- The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON tests take about 90 seconds each.
