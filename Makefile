@@ -42,7 +42,8 @@ test: $(TEST_TARGETS)
 test-regs:
 	mkdir -p $(BUILD)/regs
 	verilator --binary --timing --top-module wtn_regs_dump -Mdir $(BUILD)/regs -o wtn_regs_dump \
-	  $(RTL_DIR)/wtn_pkg.sv $(RTL_DIR)/wtn_ctrl_if.sv $(RTL_DIR)/wtn_acc_regs.sv sw/wtn_regs_dump.sv >$(BUILD)/regs/build.log
+	  $(RTL_DIR)/wtn_pkg.sv $(RTL_DIR)/wtn_ctrl_if.sv $(RTL_DIR)/wtn_diag_if.sv $(RTL_DIR)/wtn_acc_regs.sv \
+	  sw/wtn_regs_dump.sv >$(BUILD)/regs/build.log
 	$(BUILD)/regs/wtn_regs_dump +out=$(BUILD)/regs/dump.txt >/dev/null
 	gcc -std=c99 -O2 -Wall -Wextra -Werror -pedantic -Isw sw/test_regs.c -o $(BUILD)/regs/test_regs
 	$(BUILD)/regs/test_regs $(BUILD)/regs/dump.txt

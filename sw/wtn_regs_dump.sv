@@ -22,6 +22,14 @@ module wtn_regs_dump;
   // verilator lint_on UNUSEDSIGNAL
 
   wtn_ctrl_if ctrl ();
+  wtn_diag_if diag_if ();
+
+  // the register network's port stays idle
+  // verilator lint_off UNUSEDSIGNAL
+  logic net_ready;
+  logic [DATA_W-1:0] net_rdata;
+  logic net_error;
+  // verilator lint_on UNUSEDSIGNAL
 
   wtn_acc_regs u_regs (
       .clk         (clk),
@@ -34,7 +42,15 @@ module wtn_regs_dump;
       .access_ready(access_ready),
       .access_rdata(access_rdata),
       .access_error(access_error),
+      .net_valid   (1'b0),
+      .net_write   (1'b0),
+      .net_addr    ('0),
+      .net_wdata   ('0),
+      .net_ready   (net_ready),
+      .net_rdata   (net_rdata),
+      .net_error   (net_error),
       .ctrl        (ctrl),
+      .diag        (diag_if),
       .fault_det   (fault_det),
       .fault_inf   (fault_inf),
       .irq         (irq)
@@ -109,10 +125,10 @@ module wtn_regs_dump;
   task automatic event_bit(string name, apb_addr_t addr, int event_index);
     logic [DATA_W-1:0] value;
     @(negedge clk);
-    {ctrl.ev_done, ctrl.ev_err, ctrl.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = 5'b10000
+    {ctrl.ev_done, ctrl.ev_err, diag_if.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = 5'b10000
         >> event_index;
     @(negedge clk);
-    {ctrl.ev_done, ctrl.ev_err, ctrl.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
+    {ctrl.ev_done, ctrl.ev_err, diag_if.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
     access (1'b0, addr, '0, value);
     field(name, value);
     access (1'b1, addr, '1, value);
@@ -146,9 +162,12 @@ module wtn_regs_dump;
     ctrl.predict = '0;
     ctrl.cycles = '0;
     ctrl.fail_map = '0;
-    ctrl.diag = '0;
     ctrl.misr_value = '0;
-    {ctrl.ev_done, ctrl.ev_err, ctrl.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
+    ctrl.comp_status = '0;
+    ctrl.ate_ended = 1'b0;
+    diag_if.result = '0;
+    diag_if.read_data = '0;
+    {ctrl.ev_done, ctrl.ev_err, diag_if.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
 
     // map
     entry("REG_ID", FIELD_W'(ADDR_ID));
