@@ -3,6 +3,10 @@ RTL_DIR ?= rtl
 BUILD ?= build
 export RTL_DIR BUILD
 
+# COVERAGE=1 builds the testbenches with line, branch and cover-point counting
+COVERAGE ?= 0
+export COVERAGE
+
 # verilator's c++ builds go through ccache where it is installed
 OBJCACHE ?= $(shell command -v ccache)
 export OBJCACHE
@@ -13,7 +17,7 @@ CHK_F := -F $(RTL_DIR)/chk/wtn_chk.f
 # units whose own tests pass and whose mutants run in ci
 MUTANT_UNITS ?=
 
-.PHONY: all ci lint elab test mutants tables synth pnr gl
+.PHONY: all ci lint elab test mutants tables synth pnr gl coverage formal
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
 .PHONY: test-unit-sync test-unit-ate test-unit-diag test-unit-tap test-top faultcov test-ate-model
 
@@ -92,6 +96,14 @@ test-unit-tap:
 test-top:
 	dv/run_top.sh
 
+# line, branch and cover-point figures of the last test-top and test-unit runs
+coverage:
+	scripts/coverage.sh
+
+# formal: sby proofs of the crossing wrappers and the tap, see dv/formal
+formal:
+	dv/formal/run.sh
+
 # mutants: each row of dv/mutants/mutants.tsv on a copy of rtl/, against its test
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
@@ -120,5 +132,7 @@ gl: synth
 tables:
 	python3 scripts/gen_tables.py
 
+# ci runs the tests once, built with coverage: the counting costs little run time
+ci: export COVERAGE = 1
 ci: $(CUT_NETLIST)
-	@bash scripts/ci.sh lint elab $(TEST_TARGETS) mutants
+	@bash scripts/ci.sh lint elab $(TEST_TARGETS) formal mutants -- coverage

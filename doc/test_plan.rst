@@ -191,8 +191,10 @@ ate_jtag_reset        trst_n and Test-Logic-Reset by tms in a shift end the
 Cover points
 ------------
 
-The suites above drive these cases. They are checked by the tests named with
-them, not by a coverage tool: the coverage target is not built yet.
+The suites above drive these cases, and the tests named with them check the
+results. Each case is also a cover statement in rtl/chk/wtn_cover.sv, which
+is bound into wtn_top, so make coverage reports whether the top-level suite
+reached it (see Coverage).
 
 * Abort in each phase, and between the launch and capture pulses (abort_phases,
   abort_capture, unit seq abort_phases).
@@ -211,6 +213,50 @@ them, not by a coverage tool: the coverage target is not built yet.
   late interval record, is aborted, and is dropped by a system reset while
   scheduled and while running (diag_defects, diag_no_fail, diag_otp,
   diag_control).
+
+Coverage
+--------
+
+make coverage reads the coverage data of the last make test-top and make
+test-unit runs. The testbenches count line and branch points and cover
+statements when they are built with COVERAGE=1 (make ci sets it), and every
+test run writes its own data file into the build folder. The points of each
+file in rtl/ outside rtl/chk are merged over instances and parameter sets
+before they are counted, so a line counts as covered when any test reaches it
+in any instance, at the top level or in a unit bench. The target is the
+requirements' figure.
+
+=====================  ==============  ==========  ===============
+Check                  Target          Measured    Measured by
+=====================  ==============  ==========  ===============
+Line points of rtl/    at least 90%    92.6%       make coverage
+Branch points of rtl/  at least 90%    98.7%       make coverage
+Cover statements       every one hit   32 of 49    make coverage
+=====================  ==============  ==========  ===============
+
+Each line of dv/coverage/exclusions.txt names a file, the text of a source
+line and the reason, and drops every point that starts on a matching line. An
+exclusion without a reason or without a matching line fails the check, as
+does missing or unreadable coverage data. A miss listed in dv/known_issues.txt
+as "coverage <check>" is reported as known and does not fail the run. No
+point is excluded at present: the asynchronous-reset branches are reached by
+the tests, and the IHP macro branch of wtn_ram_1p is not compiled without
+WTN_IHP_MACROS, so it has no points.
+
+The 17 cover statements not hit are the capture trains of 1, 3 and 4 pulses
+and every group mask other than 0 and 4, which no top-level test uses. The
+line points that are not hit are mostly the case items of the register read
+mux in wtn_acc_regs and of the segment decode in wtn_net. Both are functions
+that return from inside a case statement, and Verilator counts none of their
+items, not even the ID register that regs_reset reads and checks. This
+appears to be a limitation of the tool rather than a gap in the tests, but it
+has not been confirmed on a smaller design, so the points stay counted.
+
+The cover statements observe the design at the top level only, so the cases
+that only the unit benches drive are not counted: the tester clock parked in
+mid-shift (unit occ tester_park) has no cover statement, and the capture
+trains and group masks of unit occ capture_sweep count only where a top-level
+test uses them. Toggle coverage is not collected.
 
 ATE encoding
 ------------
@@ -238,6 +284,97 @@ The model cases ate_basic, ate_stagger, ate_short and ate_observe are written by
 dv/model/gen_ate_case.py from encoded cubes. With C = 8 the chain tails start
 unknown and stay unknown through the captures of the core under test, so in
 ate_short only the channels whose chains are all masked carry known values.
+
+Formal
+------
+
+make formal runs the SymbiYosys proofs of dv/formal with abc pdr, so every
+result is unbounded. Each proof reads one unit and a formal wrapper with
+read_slang. The clocks are free inputs under multiclock on, and a clock is
+assumed to change at least every so many solver steps, which sets the clock
+ratios below. Both sides are reset together at power-up, and afterwards every
+reset is free within the rule given for it. A proof that fails, ends in an
+error or has not finished after 600 s counts as failed. The target prints
+'N passed, N failed' and took 65 s on 4 cores. Only a counterexample of a
+proof listed in dv/known_issues.txt is reported as a known failure.
+
+Steps are solver steps, in which any clock can change. A clock that changes at
+least once every n steps has a period of at most 2n steps.
+
+=====================  ====================================  =================================  ==========
+Proof                  Properties                            Environment                        Result
+=====================  ====================================  =================================  ==========
+wtn_fv_sync_handshake  No word delivered twice or without    dst_clk 1 to 7 times faster than   proved
+async_reset            an accept, every word delivered       src_clk, source reset asynchronous
+                       equal to the word accepted, a word    and of any length, destination
+                       owed delivered within 100 steps of    reset free.
+                       its accept or the last reset. A
+                       source reset makes the word in
+                       flight optional, never torn.
+wtn_fv_sync_handshake  As above.                             dst_clk 1 to 4 times slower,       proved
+sync_reset                                                   synchronous source reset held for
+                                                             at least 4 source edges.
+wtn_fv_sync_handshake  As above.                             As above, source reset of 1 edge.  fails,
+short_reset_slow_dst                                                                            known
+wtn_fv_clk_mux fast    The two gate latches never hold an    clk_b period 1 to 4 clk_a          proved
+                       open enable together. With sel_b low  periods, parked low only.
+                       and clk_b running, the clk_a gate     force_a raised after 32 steps
+                       opens within 60 steps.                with clk_b parked. Tester reset
+                                                             free.
+wtn_fv_clk_mux slow    As above.                             clk_b period up to 8 clk_a         proved
+                                                             periods, tester reset only at
+                                                             power-up.
+wtn_fv_clk_mux         As above.                             clk_b period up to 8 clk_a         fails,
+tester_reset_slow                                            periods, tester reset free.        known
+wtn_fv_sync_pulse      Never more destination pulses than    Clock periods within 3:1 of each   proved
+                       source pulses, at most two in         other. Source pulses spaced by at
+                       flight, the oldest delivered within   least two destination edges, the
+                       24 steps.                             first two destination edges after
+                                                             the reset.
+wtn_fv_tap             State equal to a reference 1149.1     tck free, trst_n asserted at       proved
+                       controller written in the wrapper,    power-up and free afterwards.
+                       tap_reset in Test-Logic-Reset only,
+                       tdo_en only in Shift-IR and Shift-DR,
+                       the network strobes, and trst_n low
+                       forcing Test-Logic-Reset at once.
+=====================  ====================================  =================================  ==========
+
+Every property also runs in Verilator as concurrent SVA in the unit's bound
+checker: a_delivered_word, a_delivered_once and a_request_taken in
+wtn_sync_chk (make test-unit-sync), a_pulse_has_source and a_pulse_not_lost in
+wtn_sync_pulse_chk (make test-unit-tap and test-unit-ate, where wtn_sync_pulse
+is instantiated), a_latches_exclusive_sys, a_latches_exclusive_tst and
+a_returns_to_sys in wtn_occ_chk (make test-unit-occ), and a_state_next,
+a_tdo_en_shift and a_trst_clears in wtn_tap_chk (make test-unit-tap). The
+simulation twins bound time in cycles of one clock rather than in solver
+steps, and the pulse twin counts a pulse lost at a reset once, so it catches
+only a second loss.
+
+The two failing proofs are listed in dv/known_issues.txt and show limits of the
+design, not of the proof. A handshake whose source reset lasts one source edge,
+with a slower destination, can take a new word while the cut word is still on
+its way. The cut word is then delivered late, and its acknowledge ends the new
+word, which is lost. This applies to the COMP_STATUS and network answer
+handshakes from clk_sys to tck. A tester reset asserted while clk_tst is high
+and owns the output reopens the clk_sys gate about three clk_sys cycles later,
+before clk_tst has fallen when its high phase is three clk_sys cycles or longer
+(about 10 MHz or slower). The unit benches do not
+reach either case.
+
+Each proof was shown to fail on a deliberate test bug applied to a copy of the
+RTL, which was then deleted:
+
+=====================  ==========================================  ========================
+Proof                  Deliberate test bug                         Failed assertion
+=====================  ==========================================  ========================
+wtn_fv_sync_handshake  take without ~acknowledge                   a_nothing_duplicated
+wtn_fv_clk_mux         QUIET_EDGES of 1                            a_gates_exclusive
+wtn_fv_clk_mux         edge_count never counts                     a_back_to_a
+wtn_fv_sync_handshake  take only while delivering                  a_delivered_in_time
+wtn_fv_sync_pulse      dst_pulse on the toggle level               a_pulses_in_flight
+wtn_fv_sync_pulse      dst_armed never fills                       a_pulses_in_flight
+wtn_fv_tap             Exit2-DR with tms 0 goes to Pause-DR        a_state_table
+=====================  ==========================================  ========================
 
 Mutants
 -------

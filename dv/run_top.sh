@@ -14,7 +14,14 @@ mkdir -p "$BUILD/logs" "$CASES"
 # run-time delays of the bus-functional models
 TB_WAIVERS="-Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-ZERODLY"
 
-if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS \
+# COVERAGE=1 counts lines, branches and cover points, one data file per test
+COV_FLAGS=""
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  COV_FLAGS="--coverage-line --coverage-user"
+fi
+mkdir -p "$BUILD/cov"
+
+if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
     --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
     dv/tests/top/t_watchdog.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
   tail -n 30 "$BUILD/logs/build.log"
@@ -136,8 +143,9 @@ run_one() {
   local seed=$2
   shift 2
   local log=$BUILD/logs/$name.log
+  rm -f "$BUILD/cov/$name.dat"
   timeout 900 "$BUILD/obj/wtn_tb" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" "$@" >"$log" 2>&1
+    "+verilator+seed+$seed" "+verilator+coverage+file+$BUILD/cov/$name.dat" "$@" >"$log" 2>&1
   if grep -q "^RESULT PASS $name " "$log"; then
     echo "PASS $name"
   else
@@ -154,6 +162,9 @@ export -f run_one
 export BUILD
 
 SELECTED=("$@")
+if [[ ${#SELECTED[@]} -eq 0 ]]; then
+  rm -f "$BUILD"/cov/*.dat
+fi
 LIST=()
 for entry in "${TESTS[@]}"; do
   read -r name _ <<<"$entry"

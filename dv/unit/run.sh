@@ -49,6 +49,8 @@ case $unit in
   ate)
     checkers=(wtn_ate_chk wtn_dec_chk wtn_cmp_chk wtn_sync_chk)
     bench=(dv/unit/ate/ate_tb.sv)
+    # x from an out-of-range select or an unassigned branch takes a random value per run
+    cflags=(--x-assign unique)
     ;;
   *)
     echo "unknown unit $unit"
@@ -94,7 +96,7 @@ while read -r name seed; do
     args+=(+image="$build/otp_$seed.hex")
   fi
   # source flops power up at random values, as they do in silicon with tck and clk_tst stopped
-  if [[ $unit == sync || $unit == tap ]]; then
+  if [[ $unit == sync || $unit == tap || $unit == ate ]]; then
     args+=(+verilator+rand+reset+2 +verilator+seed+"$seed")
   fi
   log="$build/${name}_$seed.log"

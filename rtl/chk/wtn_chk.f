@@ -11,5 +11,7 @@ wtn_prpg_chk.sv
 wtn_qch_chk.sv
 wtn_seq_chk.sv
 wtn_sync_chk.sv
+wtn_sync_pulse_chk.sv
 wtn_tap_chk.sv
 wtn_xctl_chk.sv
+wtn_cover.sv

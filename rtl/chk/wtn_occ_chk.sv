@@ -23,8 +23,14 @@ module wtn_occ_chk
     input logic                          open_sys,
     input logic                          open_tst,
     input logic                          mux_active_a,
-    input logic                          mux_active_b
+    input logic                          mux_active_b,
+    input logic                          mux_gate_a,
+    input logic                          mux_gate_b,
+    input logic                          request_tst,
+    input logic                          rst_tst_sys
 );
+
+  localparam int unsigned RETURN_CYCLES = 48;
 
   logic [NUM_GROUPS-1:0] pulse;
   logic shift_last;
@@ -33,6 +39,7 @@ module wtn_occ_chk
   logic [4:0] remaining;
   logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_count;
   logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_expected;
+  logic [5:0] return_count;
 
   // a group pulses at this clk_sys edge
   assign pulse = open_sys ? gate_enable : '0;
@@ -68,6 +75,25 @@ module wtn_occ_chk
 
   a_open_exclusive_tst :
   assert property (@(posedge clk_tst) !(open_sys && open_tst));
+
+  // the enables held by the two gate latches
+  a_latches_exclusive_sys :
+  assert property (@(posedge clk_sys) disable iff (rst) !(mux_gate_a && mux_gate_b));
+
+  a_latches_exclusive_tst :
+  assert property (@(posedge clk_tst) disable iff (rst) !(mux_gate_a && mux_gate_b));
+
+  // clk_sys owns the output again within RETURN_CYCLES of the request for clk_tst dropping
+  always_ff @(posedge clk_sys) begin
+    if (rst || rst_tst_sys || request_tst || open_sys) begin
+      return_count <= '0;
+    end else if (return_count != '1) begin
+      return_count <= return_count + 1'b1;
+    end
+  end
+
+  a_returns_to_sys :
+  assert property (@(posedge clk_sys) return_count < 6'(RETURN_CYCLES));
 
   a_sys_opens_closed :
   assert property (@(posedge clk_sys) $rose(open_sys) |-> !mux_active_b);
@@ -167,5 +193,9 @@ bind wtn_occ wtn_occ_chk u_occ_chk (
     .open_sys    (open_sys),
     .open_tst    (open_tst),
     .mux_active_a(u_mux.active_a),
-    .mux_active_b(u_mux.active_b && !u_mux.block_now)
+    .mux_active_b(u_mux.active_b && !u_mux.block_now),
+    .mux_gate_a  (u_mux.u_gate_a.enable_latched),
+    .mux_gate_b  (u_mux.u_gate_b.enable_latched),
+    .request_tst (request_tst),
+    .rst_tst_sys (rst_tst_sys)
 );

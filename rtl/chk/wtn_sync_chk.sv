@@ -12,6 +12,7 @@ module wtn_sync_chk #(
     input logic [WIDTH-1:0] word,
     input logic             take,
     input logic             acknowledge,
+    input logic             request_dst,
     input logic             src_in_reset_dst,
     input logic             delivering,
     input logic             dst_valid,
@@ -21,6 +22,8 @@ module wtn_sync_chk #(
   logic src_reset_seen;
   logic [WIDTH-1:0] dst_data_last;
   logic dst_rst_last;
+  logic delivered;
+  logic [1:0] waiting;
 
   // an asynchronous source reset can come and go between two edges, so it is held to the next one
   if (SRC_ASYNC_RESET) begin : g_async
@@ -76,6 +79,30 @@ module wtn_sync_chk #(
   a_word_settled :
   assert property (@(posedge dst_clk) disable iff (dst_rst) take |-> $stable(word));
 
+  // nothing corrupted, nothing duplicated, and a request seen is taken within three cycles
+  a_delivered_word :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) dst_valid |-> dst_data == word);
+
+  // no reset: like the acknowledge, the flag must outlast a destination reset
+  always_ff @(posedge dst_clk) begin
+    if (!request_dst) begin
+      delivered <= 1'b0;
+    end else if (dst_valid && !dst_rst) begin
+      delivered <= 1'b1;
+    end
+    if (dst_rst || src_in_reset_dst || !request_dst || acknowledge || delivering) begin
+      waiting <= '0;
+    end else if (waiting != '1) begin
+      waiting <= waiting + 1'b1;
+    end
+  end
+
+  a_delivered_once :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) dst_valid |-> !delivered);
+
+  a_request_taken :
+  assert property (@(posedge dst_clk) disable iff (dst_rst) waiting != '1);
+
 endmodule
 
 bind wtn_sync_handshake wtn_sync_chk #(
@@ -92,8 +119,18 @@ bind wtn_sync_handshake wtn_sync_chk #(
     .word            (word),
     .take            (take),
     .acknowledge     (acknowledge),
+    .request_dst     (request_dst),
     .src_in_reset_dst(src_in_reset_dst),
     .delivering      (delivering),
     .dst_valid       (dst_valid),
     .dst_data        (dst_data)
+);
+
+bind wtn_sync_pulse wtn_sync_pulse_chk u_sync_pulse_chk (
+    .src_clk  (src_clk),
+    .src_rst  (src_rst),
+    .src_pulse(src_pulse),
+    .dst_clk  (dst_clk),
+    .dst_rst  (dst_rst),
+    .dst_pulse(dst_pulse)
 );

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Runs the SymbiYosys proofs: dv/formal/run.sh [proof ...]
+# A proof is <sby file>:<task>. A proof that fails, errors or times out counts as failed. Only a
+# counterexample of a proof listed in dv/known_issues.txt counts as a known failure.
+set -u
+cd "$(dirname "$0")"
+shown="${BUILD:-build}/formal"
+build=$shown
+[[ $build == /* ]] || build="../../$build"
+mkdir -p "$build"
+
+proofs=(
+  wtn_fv_sync_handshake:async_reset
+  wtn_fv_sync_handshake:sync_reset
+  wtn_fv_sync_handshake:short_reset_slow_dst
+  wtn_fv_clk_mux:fast
+  wtn_fv_clk_mux:slow
+  wtn_fv_clk_mux:tester_reset_slow
+  wtn_fv_sync_pulse:
+  wtn_fv_tap:
+)
+if [[ $# -gt 0 ]]; then
+  proofs=("$@")
+fi
+
+run_one() {
+  local file=${1%%:*}
+  local task=${1#*:}
+  local name=${file}${task:+_$task}
+  rm -rf "$2/$name"
+  timeout 600 sby -f "$file.sby" $task -d "$2/$name" >"$2/$name.log" 2>&1
+  local status
+  status=$(grep -o 'DONE ([A-Z]*' "$2/$name.log" | tail -1 | cut -d'(' -f2)
+  echo "$name ${status:-TIMEOUT}"
+}
+export -f run_one
+
+passed=0
+failed=0
+known=0
+while read -r name status; do
+  reason=$(grep -m1 "^formal $name " ../known_issues.txt | cut -d' ' -f3-)
+  if [[ $status == PASS ]]; then
+    passed=$((passed + 1))
+    echo "PASS $name"
+    [[ -n $reason ]] && echo "  listed as a known issue but passes: $reason"
+  elif [[ -n $reason && $status == FAIL ]]; then
+    known=$((known + 1))
+    echo "KNOWN FAIL $name ($status): $reason"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name ($status), see $shown/$name.log"
+    grep -m 3 'failed assertion\|ERROR' "$build/$name.log"
+  fi
+done < <(printf '%s\n' "${proofs[@]}" | xargs -P 4 -I{} bash -c 'run_one "$1" "$2"' _ {} "$build" | sort)
+[[ $known -gt 0 ]] && echo "$known known failures, listed in dv/known_issues.txt"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

@@ -1,0 +1,209 @@
+// the cover points read only a few fields of each register bundle
+// verilator lint_off UNUSEDSIGNAL
+module wtn_cover
+  import wtn_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input cfg_t cfg,
+    input status_t status,
+    input logic cmd_valid,
+    input cmd_t cmd,
+    input logic cmd_done,
+    input logic occ_capture,
+    input logic train_busy,
+    input logic qch_denied,
+    input logic qch_deny_wait,
+    input logic qch_enter,
+    input logic record_retry,
+    input logic record_fail,
+    input logic record_timeout,
+    input logic diag_pending,
+    input logic diag_complete,
+    input logic diag_invalid,
+    input diag_t diag_result
+);
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic abort_taken;
+  logic run_taken;
+  logic idle_past;
+  logic session_start;
+  logic prefetch;
+  logic denied_seen;
+  logic rst_past;
+  logic [2:0] rst_recent;
+  logic [4:0] train;
+
+  assign abort_taken = cmd_valid && cmd_done && cmd.op == CMD_ABORT;
+  assign run_taken = cmd_valid && (cmd.op == CMD_RUN || cmd.op == CMD_RUN_SLICE);
+  assign prefetch = status.busy && status.phase != PHASE_FETCH && status.phase != PHASE_IDLE;
+  assign train = train_length(cfg.capture);
+
+  // a denial in the current session
+  always_ff @(posedge clk) begin
+    if (rst || !status.busy) begin
+      denied_seen <= 1'b0;
+    end else if (qch_deny_wait) begin
+      denied_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rst_past   <= rst;
+    rst_recent <= {rst_recent[1:0], rst};
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      idle_past <= 1'b0;
+    end else begin
+      idle_past <= !status.busy;
+    end
+  end
+  assign session_start = idle_past && status.busy;
+
+  // abort in each phase
+  abort_fetch :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_FETCH);
+  abort_quiesce :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_QUIESCE);
+  abort_enter :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_ENTER);
+  abort_shift :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_SHIFT);
+  abort_capture :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_CAPTURE);
+  abort_capture_train :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && train_busy);
+  abort_slice_end :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_SLICE_END);
+
+  // capture trains
+  train_1 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd1);
+  train_2 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd2);
+  train_3 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd3);
+  train_4 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd4);
+  group_mask_0 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd0);
+  group_mask_1 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd1);
+  group_mask_2 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd2);
+  group_mask_3 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd3);
+  group_mask_4 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd4);
+  group_mask_5 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd5);
+  group_mask_6 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd6);
+  group_mask_7 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd7);
+  group_mask_8 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd8);
+  group_mask_9 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd9);
+  group_mask_10 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd10);
+  group_mask_11 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd11);
+  group_mask_12 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd12);
+  group_mask_13 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd13);
+  group_mask_14 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd14);
+  group_mask_15 :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd15);
+  capture_together :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && !cfg.capture.stagger);
+  capture_staggered :
+  cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.stagger);
+
+  // record errors during the prefetch
+  otp_retry_prefetch :
+  cover property (@(posedge clk) disable iff (rst) record_retry && prefetch);
+  otp_fail_prefetch :
+  cover property (@(posedge clk) disable iff (rst) record_fail && prefetch);
+  otp_timeout_prefetch :
+  cover property (@(posedge clk) disable iff (rst) record_timeout && prefetch);
+
+  // q-channel denial
+  qch_deny_accept :
+  cover property (@(posedge clk) disable iff (rst) qch_enter && denied_seen);
+  qch_deny_all :
+  cover property (@(posedge clk) disable iff (rst) qch_denied);
+
+  // session configuration at the start
+  chain_len_1 :
+  cover property (@(posedge clk) disable iff (rst)
+      session_start && cfg.session.chain_len == LEN_W'(1));
+  chain_len_150 :
+  cover property (@(posedge clk) disable iff (rst)
+      session_start && cfg.session.chain_len == LEN_W'(150));
+  pats_16 :
+  cover property (@(posedge clk) disable iff (rst)
+      session_start && cfg.session.pats == PATS_W'(16));
+  pats_1024 :
+  cover property (@(posedge clk) disable iff (rst)
+      session_start && cfg.session.pats == PATS_W'(1024));
+  slices_1 :
+  cover property (@(posedge clk) disable iff (rst)
+      session_start && cfg.session.mode == MODE_KEYON
+      && cfg.session.slices == SLICES_W'(1));
+  slices_32 :
+  cover property (@(posedge clk) disable iff (rst)
+      session_start && cfg.session.mode == MODE_KEYON
+      && cfg.session.slices == SLICES_W'(32));
+
+  // system reset
+  reset_session :
+  cover property (@(posedge clk) rst && !rst_past && status.busy);
+  reset_handshake :
+  cover property (@(posedge clk) rst && !rst_past && status.phase == PHASE_QUIESCE);
+  // the run register write reaches the sequencer a few cycles after the bus access
+  reset_then_run :
+  cover property (@(posedge clk) !rst && rst_recent != '0 && run_taken);
+
+  // diagnostic sessions
+  diag_located :
+  cover property (@(posedge clk) disable iff (rst) diag_complete && diag_result.valid);
+  diag_no_fail :
+  cover property (@(posedge clk) disable iff (rst) diag_complete && diag_result.no_fail);
+  diag_invalid_record :
+  cover property (@(posedge clk) disable iff (rst) diag_invalid);
+  diag_abort :
+  cover property (@(posedge clk) disable iff (rst) abort_taken && status.diag_session);
+  diag_reset_scheduled :
+  cover property (@(posedge clk) rst && !rst_past && diag_pending && !status.diag_session);
+  diag_reset_running :
+  cover property (@(posedge clk) rst && !rst_past && status.diag_session);
+
+endmodule
+
+bind wtn_top wtn_cover u_cover (
+    .clk(clk_sys),
+    .rst(rst),
+    .cfg(ctrl_if.cfg),
+    .status(ctrl_if.status),
+    .cmd_valid(ctrl_if.cmd_valid),
+    .cmd(ctrl_if.cmd),
+    .cmd_done(ctrl_if.cmd_done),
+    .occ_capture(occ_if.capture),
+    .train_busy(occ_if.train_busy),
+    .qch_denied(qch_if.denied),
+    .qch_deny_wait(qch_if.deny_wait),
+    .qch_enter(qch_if.enter),
+    .record_retry(u_gold.record_retry),
+    .record_fail(u_gold.record_fail),
+    .record_timeout(u_gold.record_fail && !u_gold.otp_pready && u_gold.wait_count != '0),
+    .diag_pending(diag_if.pending),
+    .diag_complete(diag_if.session_complete),
+    .diag_invalid(diag_if.session_invalid),
+    .diag_result(u_diag.result_next)
+);
