@@ -20,8 +20,26 @@ run_target() {
 }
 export -f run_target
 
+# targets before -- run side by side, the ones after it in turn once those have ended
+parallel=()
+after=()
+seen_separator=0
+for target in "$@"; do
+  if [[ $target == -- ]]; then
+    seen_separator=1
+  elif [[ $seen_separator == 1 ]]; then
+    after+=("$target")
+  else
+    parallel+=("$target")
+  fi
+done
+
 rm -f build/ci/*.status
-printf '%s\n' "$@" | xargs -P "$CI_PARALLEL" -I{} bash -c 'run_target {}'
+printf '%s\n' "${parallel[@]}" | xargs -P "$CI_PARALLEL" -I{} bash -c 'run_target {}'
+for target in "${after[@]}"; do
+  run_target "$target"
+done
+set -- "${parallel[@]}" "${after[@]}"
 
 steps_failed=0
 for target in "$@"; do

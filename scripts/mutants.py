@@ -2,7 +2,8 @@
 """One-line RTL mutants: draw rows into dv/mutants/mutants.tsv, or run them.
 
 draw UNIT COUNT TEST   add COUNT rows for UNIT, half on control lines
-run [UNIT ...]         apply each row to a copy of rtl/ and run its test
+run [UNIT ...]         apply each row to a copy of rtl/ and run its test, or prove it
+                       equivalent with eqy where the test is eqy:<module>
 """
 import csv
 import os
@@ -108,6 +109,33 @@ def draw(unit, count, test):
     save(rows)
 
 
+EQY_SCRIPT = """[gold]
+read_slang {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc bitwuzla
+"""
+
+
+def prove_equivalent(row, work):
+    # eqy:<module> rows: the mutated module against the original, packages read with both
+    top = row["test"].split(":", 1)[1]
+    packages = [str(ROOT / "rtl" / name) for name in ("wtn_pkg.sv", "wtn_tables_pkg.sv")]
+    script = work / "equivalence.eqy"
+    script.write_text(EQY_SCRIPT.format(top=top, gold=" ".join(packages + [str(ROOT / row["file"])]),
+                                        gate=" ".join(packages + [str(work / row["file"])])))
+    result = subprocess.run(["eqy", "-f", script.name], cwd=work, capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    return "equivalent" if result.returncode == 0 else "not proved"
+
+
 def run_one(row):
     if row["test"].startswith("waived"):
         return "waived"
@@ -123,6 +151,8 @@ def run_one(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
+    if row["test"].startswith("eqy:"):
+        return prove_equivalent(row, work)
     env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD=str(work / "build"))
     test = row["test"]
     build = subprocess.run(["make", "-s", f"build-{test.split(':')[0]}"], cwd=ROOT, env=env,
@@ -140,14 +170,16 @@ def run(units):
     workers = max(1, (os.cpu_count() or 2) // 2)
     with ThreadPoolExecutor(workers) as pool:
         verdicts = list(pool.map(run_one, rows))
-    killed = waived = 0
+    killed = waived = equivalent = 0
     for row, verdict in zip(rows, verdicts):
         killed += verdict == "killed"
         waived += verdict == "waived"
+        equivalent += verdict == "equivalent"
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
     print(f"{waived} waived, listed with their reasons in {TABLE.relative_to(ROOT)}")
-    print(f"{killed} passed, {len(rows) - killed - waived} failed")
-    return killed + waived == len(rows)
+    print(f"{equivalent} proved equivalent by eqy")
+    print(f"{killed + equivalent} passed, {len(rows) - killed - waived - equivalent} failed")
+    return killed + waived + equivalent == len(rows)
 
 
 if __name__ == "__main__":

@@ -660,7 +660,7 @@ module ate_tb;
     last_clean = 0;
     first_overrun = 0;
     limit_from_overrun = 1;
-    for (int delay = 16; delay <= 30; delay++) begin
+    for (int delay = 16; delay <= 120; delay++) begin
       configure(0, 4, int'(ate_k_min(capture)), 12, 0);
       ack_delay = delay;
       run_session(1);

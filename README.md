@@ -72,11 +72,14 @@ make lint     # Verilator -Wall and slang on rtl/wtn.f, with and without the che
 make elab     # Yosys: no unintended latch, loop, undriven or multiply driven net
 make test     # register header, reference models, core under test, unit and top-level tests
 make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
+make formal   # SymbiYosys proofs of the crossing wrappers, the clock mux and the TAP
+make coverage # line, branch and cover-point figures of the last tests built with COVERAGE=1
 ```
 
 The CI entry is `.ci/run`, which installs the packages it uses and runs
-`make ci`. That runs lint, elab, every suite of make test and mutants side by
-side (scripts/ci.sh) and ends with one 'N passed, N failed' line.
+`make ci`. That builds the testbenches with coverage counting, runs lint,
+elab, every suite of make test, formal and mutants side by side
+(scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
 
 ## Measured results
 
@@ -99,6 +102,11 @@ Every figure below was measured by the make target named with it.
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
+| Line points of rtl/ reached by the tests | 92.6% | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.7% | at least 90% | make coverage |
+| Cover statements of the test plan hit | 32 of 49 | every one | make coverage, a miss |
+| Formal proofs (abc pdr, unbounded) | 6 proved, 2 known counterexamples | all proved | make formal |
+| Mutants killed, proved equivalent or waived (at most 2 waived) | see the CI log | 30 of 30 | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -144,7 +152,10 @@ that fail on purpose and do not fail CI.
 
 - An ABORT with clk_tst parked just before it, or stopping just after it, takes 26 to 33 cycles to isolation release, above the specification's limit of 24. The clock must come back to clk_sys before the domain can be reset, and with no tester edge that waits for the 16-cycle stopped-clock detector, which cannot be shorter while a running clk_tst may be as slow as 4 MHz. With clk_tst running the figure is 12 to 18 cycles. The test ate_abort_parked fails for this reason.
 - make pnr has no macro placement or power grid for the capture-buffer RAM macros, so the current RTL has not been placed and routed. The last layout had 4 antenna violations after detailed routing that the flow's repair did not foresee.
-- The coverage and formal targets of the requirements are not part of CI yet.
+- 17 of the 49 cover statements are not hit at the top level: capture trains of 1, 3 and 4 pulses and every group mask other than 0 and 4, which only the wtn_occ unit bench drives. The tester clock parked in mid-shift has no cover statement.
+- wtn_sync_handshake with a destination slower than its source (the COMP_STATUS and network answer handshakes from clk_sys to tck) loses a word when a source reset shorter than four source edges cuts a word in flight and the source takes a new one at once. make formal shows the counterexample. The unit benches do not reach it.
+- wtn_clk_mux with clk_tst at about 10 MHz or slower: a tester reset asserted while clk_tst is high and owns dom_clk reopens the clk_sys gate before clk_tst falls, so both gate enables are open together and dom_clk can carry a merged pulse. make formal shows the counterexample. At 32 MHz the proof passes. At power-up with such a slow tester clock the mux needs up to 12 clk_sys edges of reset, more than the 8 the specification gives.
+- A pulse sent through wtn_sync_pulse within two destination edges of the end of a destination reset is swallowed. The specification does not state this spacing rule yet.
 - The top-level ATE tests do not end a session by the ATE watchdog or by QACTIVE; the wtn_seq unit bench does. No top-level test places a JTAG reset just after an Update-DR; the wtn_tap unit bench does.
 - COMP_CFG.START is cleared by the end of a session, but Capture-DR of COMP_CFG loads COMP_STATUS, so START cannot be read back. Tests check instead that no second quiesce follows.
 - A trst_n pulse shorter than one clk_sys period with tck running can be missed by the JTAG reset synchronizer, so a running ATE session may then not be aborted.
