@@ -106,7 +106,7 @@ it.
        domain.
      - medium
      - A handshake whose source is reset in mid-transfer delivers nothing.
-     - wtn_sync_handshake unit bench, src_reset_sweep: a source reset at every offset after an accepted word delivers the whole word or nothing, never twice. The wtn_tap unit bench places trst_n at several offsets after an Update-DR of COMP_CFG (trst_transfer) and of a network segment (net_trst), and Test-Logic-Reset by TMS in mid-transfer (net_tlr): the system side sees the whole word or nothing, never twice. The top-level test ate_jtag_reset resets the JTAG domain in mid-session, but no top-level test places a JTAG reset just after an Update-DR.
+     - wtn_sync_handshake unit bench, src_reset_sweep: a source reset at every offset after an accepted word delivers the whole word or nothing, never twice. The wtn_tap unit bench places trst_n at several offsets after an Update-DR of COMP_CFG (trst_transfer) and of a network segment (net_trst), and Test-Logic-Reset by TMS in mid-transfer (net_tlr): the system side sees the whole word or nothing, never twice. The top-level test ate_jtag_reset resets the JTAG domain in mid-session. The top-level test net_trst pulses trst_n at every clk_sys edge from 0 to 24 after entering Update-DR of a network write, and reaches Test-Logic-Reset by tms 0 to 5 tck cycles after one. The register then holds its old value or the whole word, and a later APB write to it is not overwritten.
    * - R13
      - The forced deselect of a stopped tester clock could cut a runt if the clock
        restarted at that moment.
@@ -123,7 +123,7 @@ it.
      - The TAP and the JTAG and tester control flops that feed clk_sys are reset
        asynchronously. The system domain ignores their requests while their
        synchronized reset is asserted.
-     - Top-level test tap_trst_static: with tck and clk_tst static from time zero, trst_n and rst_tst_n held and then released, no request reaches the system domain, tdo_en stays 0 and the first scan reads IDCODE. It fails on a copy of rtl/ whose TAP, SIB, register network, handshake source and framer flags lose their asynchronous reset, because tdo_en is then high. The copy is not kept. wtn_sync_handshake and wtn_clk_mux carry the asynchronous source reset. The wtn_sync_handshake bench, async_reset_no_clock, holds the source in reset with no source clock and a request flop set at power-up and sees nothing delivered. It would pass without the asynchronous clear too, because the destination synchronizer also resets to 1.
+     - Top-level test tap_trst_static: with tck and clk_tst static from time zero, trst_n and rst_tst_n held and then released, no request reaches the system domain, tdo_en stays 0 and the first scan reads IDCODE. It fails on a copy of rtl/ whose TAP, SIB, register network, handshake source and framer flags lose their asynchronous reset, because tdo_en is then high. The copy is not kept. wtn_sync_handshake and wtn_clk_mux carry the asynchronous source reset. The wtn_sync_handshake bench, async_reset_no_clock, holds the source in reset with no source clock and a request flop set at power-up and sees nothing delivered. It would pass without the asynchronous clear too, because the destination synchronizer also resets to 1. The top-level test net_trst repeats the static power-up and finds no register changed, IDCODE in the first scan, every SIB closed and each segment capturing 0.
    * - R15
      - A system reset in mid-shift released isolation, hold, bypass and test mode
        at once, while the domain still held scan data that its synchronous reset

@@ -186,6 +186,47 @@ ate_tst_reset         rst_tst_n in a shift: ate_so 0, the end through the abort
 ate_jtag_reset        trst_n and Test-Logic-Reset by tms in a shift end the
                       session through the abort path. An LBIST session with a
                       trst_n pulse in it keeps its timeline.
+net_sibs              IJTAG_ACCESS with each SIB opened and closed alone, in
+                      pairs and all four: a marker shifted behind every scan
+                      gives 4 bits plus 46 for each SIB open at the start of
+                      the scan, and the SIB capture equals the update stages.
+                      Test-Logic-Reset closes every SIB, an instruction scan
+                      leaves them.
+net_access            Through each segment, every writable register written
+                      and read back over APB, and written over APB and read
+                      back. Read-only registers read as over APB, and writes to
+                      them answer ERR and change nothing. Five addresses
+                      outside each segment answer ERR. Four segments in one
+                      transfer are taken in SIB order. RUN_SLICE 7 of
+                      run_slice_7 through SIB0 matches the model, and while it
+                      runs APB RUN_SLICE and CLEAR are refused and network
+                      commands, configuration writes and DIAG_DATA reads answer
+                      ERR. Every answer's WRITE, ADDR and DATA follow the
+                      capture rules.
+net_diag_read         The stuck-at case of diag_defects, then DIAG and
+                      DIAG_DATA0-4 of 14 rows, among them 149, 150 and 255,
+                      through SIB2 with DIAG_ROW set alternately by the network
+                      and by APB, against the model and the APB reads.
+net_meet              APB transfers placed at each clk_sys edge from 7 before
+                      the Update-DR edge of a network access to between 17 and
+                      41 after it, and at 97 to 103 after it for write against
+                      write: write against write and network read
+                      against APB write on ATE_MASK0, RUN_SLICE from both
+                      sides, and a network CLEAR against APB writes of
+                      CFG_QTIMEOUT. Each outcome is one the meeting table gives
+                      for some order, an APB transfer that completes before
+                      the update comes first, exactly one RUN_SLICE runs, and a
+                      refused configuration write changes nothing. The log
+                      gives the offsets at which the outcome changes.
+net_trst              With tck static, trst_n held low from power-up and then
+                      released: no quiesce, registers at their reset values,
+                      IDCODE first and every SIB closed. trst_n pulsed 0 to 24
+                      clk_sys edges after entering Update-DR of a write through
+                      SIB3, and Test-Logic-Reset by tms 0 to 5 tck cycles after
+                      one: the register holds its old value or the whole word,
+                      and a later APB write stays. Each segment captures 0 the
+                      first time after every reset. A scan from the first tck
+                      cycle after trst_n ends reads IDCODE.
 ====================  =========================================================
 
 Cover points
@@ -390,8 +431,11 @@ row is drawn for its unit.
 Not covered yet
 ---------------
 
-The register network's segments are tested in the wtn_tap unit bench only. The
-top-level test tap_idcode_bypass checks the closed chain length. The top-level
+The top-level net tests place an APB transfer only relative to the tck edge of
+an Update-DR, so they cannot tell which offset puts the network access in the
+same clk_sys cycle as the APB transfer. The write and command rows of the
+meeting table are checked to the cycle in the wtn_tap unit bench
+(net_meet_write, net_meet_cmd). The top-level
 ATE tests do not end a session by the ATE watchdog or by QACTIVE, which the
 wtn_seq unit bench does. The encoding figure is measured on the reference model,
 and the top-level ATE sessions use patterns encoded by it.

@@ -136,6 +136,11 @@ TESTS=(
   "diag_control 29 $DIAG_SMALL_CASE"
   "diag_buffer 30 $DIAG_SMALL_CASE"
   "watchdog 31"
+  "net_sibs 60"
+  "net_access 61 $SLICE_CASE"
+  "net_diag_read 62 $(case_arg case diag_stuck)"
+  "net_meet 63"
+  "net_trst 64 +tck_static"
 )
 
 run_one() {

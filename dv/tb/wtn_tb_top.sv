@@ -245,9 +245,10 @@ module wtn_tb_top;
       .irq           (irq)
   );
 
+  // a CMD write queued behind a network command may wait for both answers
   wtn_tb_apb_chk #(
       .ADDR_W  (12),
-      .MAX_WAIT(16),
+      .MAX_WAIT(32),
       .NAME    ("apb")
   ) u_apb_chk (
       .clk    (clk_sys),

@@ -78,6 +78,7 @@
   `include "t_watchdog.svh"
   `include "t_tap.svh"
   `include "t_ate.svh"
+  `include "t_net.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -138,5 +139,10 @@
   `WTN_TEST(ate_refused, t_ate_refused())
   `WTN_TEST(ate_tst_reset, t_ate_tst_reset())
   `WTN_TEST(ate_jtag_reset, t_ate_jtag_reset())
+  `WTN_TEST(net_sibs, t_net_sibs())
+  `WTN_TEST(net_access, t_net_access())
+  `WTN_TEST(net_diag_read, t_net_diag_read())
+  `WTN_TEST(net_meet, t_net_meet())
+  `WTN_TEST(net_trst, t_net_trst())
 
 `undef WTN_TEST
