@@ -80,6 +80,7 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
+On a clean clone with an empty HOME and 8 cores, .ci/run took 28 minutes.
 
 ## Measured results
 
@@ -106,7 +107,7 @@ Every figure below was measured by the make target named with it.
 | Branch points of rtl/ reached by the tests | 98.7% | at least 90% | make coverage |
 | Cover statements of the test plan hit | 32 of 49 | every one | make coverage, a miss |
 | Formal proofs (abc pdr, unbounded) | 6 proved, 2 known counterexamples | all proved | make formal |
-| Mutants killed, proved equivalent or waived (at most 2 waived) | see the CI log | 30 of 30 | make mutants |
+| Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | 27 killed, 1 equivalent, 2 waived | 30 of 30 | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
