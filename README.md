@@ -80,7 +80,7 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
-On a clean clone with an empty HOME and 8 cores, .ci/run took 28 minutes.
+On a clean clone with an empty HOME and 8 cores, .ci/run took 26 minutes (391 passed, 0 failed).
 
 ## Measured results
 
