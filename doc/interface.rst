@@ -82,8 +82,9 @@ fault_inf             out    1      clk_sys     Test not completed or internal e
 irq                   out    1      clk_sys     Interrupt, OR of IRQ_STATUS and IRQ_EN.
 ====================  =====  =====  ==========  ==============================================
 
-A running clk_tst must be at least 4 MHz. The clock controller declares
-clk_tst stopped after 16 clk_sys cycles without a tester edge.
+In an ATE session a running clk_tst must be between 24 MHz and 32 MHz, and a
+stopped clk_tst must be parked low. It may stop and restart at any point of a
+session, for any time. Outside ATE sessions clk_tst is not used.
 
 dom_si and dom_so are timed by clk_sys in LBIST and by clk_tst in ATE sessions.
 Chain i is dom_si[i] to dom_so[i]. The domain's flip-flops are assigned to the
@@ -382,11 +383,11 @@ W = T + 4,
 
     PREDICT = K_enter + N x ((P+1) x C + P x W + K_slice) + K_exit
 
-with K_enter = 5, K_slice = 4 and K_exit = 10 + RESET_HOLD. T is the largest
+with K_enter = 5, K_slice = 4 and K_exit = 11 + RESET_HOLD. T is the largest
 PULSES value over the unmasked groups when they pulse together, and the sum of
 PULSES over the unmasked groups when they are staggered. At reset values one
-slice of 256 patterns at C = 150 and W = 6 gives PREDICT = 40,121 and a KEYON
-session of 32 such slices gives 1,282,911. The limits are 40,200 and 1,290,000.
+slice of 256 patterns at C = 150 and W = 6 gives PREDICT = 40,122 and a KEYON
+session of 32 such slices gives 1,282,912. The limits are 40,200 and 1,290,000.
 
 Every LBIST session ends with CYCLES equal to PREDICT. An undisturbed session
 ends at the value written when RUN was accepted. An abort or an error stop
@@ -399,10 +400,10 @@ Timeline
 
 The timeline is given in edges from edge 0.
 
-* Edge 2: dom_test_mode, dom_iso_en, dom_hold_en and dom_mem_bypass are set.
-  The group clock enables turn off, so the last functional dom_clk pulse is at
-  edge 2.
-* Edge 3: dom_se is set. Edges 4 and 5 carry no dom_clk pulse.
+* Edge 2: dom_iso_en and dom_hold_en are set. The group clock enables turn
+  off, so the last functional dom_clk pulse is at edge 2.
+* Edge 3: dom_test_mode, dom_mem_bypass and dom_se are set. Edges 4 and 5 carry
+  no dom_clk pulse.
 * Edge s_0 = 5: slice load of the first slice.
 
 For a slice whose load is at edge s:
@@ -429,10 +430,15 @@ undisturbed session:
   MISR.
 * Edges x0+1 and x0+2 carry no pulse. dom_rst_n is cleared at edge x0+2.
 * Every dom_clk pulses at every edge from x0+3 on.
-* Edge x0+10: dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are
-  cleared.
-* Edge E = x0 + 10 + RESET_HOLD: dom_rst_n and qreq_n are set and
+* Edge x0+10: dom_test_mode and dom_mem_bypass are cleared.
+* Edge x0+11: dom_iso_en and dom_hold_en are cleared.
+* Edge E = x0 + 11 + RESET_HOLD: dom_rst_n and qreq_n are set and
   IRQ_STATUS.DONE is set.
+
+Isolation and hold are set one edge before test mode and the memory bypass and
+cleared one edge after them, always with dom_rst_n asserted, so a domain output
+never changes through an isolation cell whose clamp switches in the same cycle.
+The same order holds on the abort path and after a system reset.
 
 Scan data
 ^^^^^^^^^
@@ -507,7 +513,7 @@ QUIESCE (no answer yet)    The request is cancelled and PREDICT is rewritten to 
                            On denial the session ends when QDENY falls, with
                            PREDICT and CYCLES 0.
 ENTER, SHIFT, CAPTURE,     x0 = a + 2, or the undisturbed x0 if that is earlier.
-SLICE_END                  PREDICT is rewritten to x0 + 10 + RESET_HOLD.
+SLICE_END                  PREDICT is rewritten to x0 + 11 + RESET_HOLD.
 ATE                        x0 is the first edge from a + 2 on at which dom_clk is
                            back on clk_sys (see ATE session). PREDICT stays 0.
 EXIT, RELEASE              Nothing.
@@ -517,7 +523,7 @@ STATUS.ABORTED is set when the abort is taken before the exit has started
 (a < x0), also where a + 2 equals the undisturbed x0. An ABORT completing at
 edge 0 or 1 is a cancel of the request, and one completing at edge 2 or later is
 an abort of an owned session. From the completing
-APB write to the release of isolation the abort takes at most 12 cycles in every
+APB write to the release of isolation the abort takes at most 13 cycles in every
 phase (limit 24), including between the launch and capture pulses, because nothing
 programmable is on that path. A pulse already enabled completes, so no dom_clk
 pulse is ever shorter than a clk_sys period, and dom_se is low for two edges
@@ -615,7 +621,7 @@ no session runs. Row r holds unloading shift r.
 DIAG, IRQ_STATUS.DIAG and IRQ_STATUS.DONE are set together at edge E of the
 diagnostic session. A late or bad interval record k starts the exit at x0 equal
 to the last shift edge of window 16k + 16, and PREDICT is rewritten to
-x0 + 10 + RESET_HOLD before the exit starts. STATUS.ABORTED is not set by a
+x0 + 11 + RESET_HOLD before the exit starts. STATUS.ABORTED is not set by a
 record error. An ABORT in the diagnostic session follows the abort table and
 sets STATUS.ABORTED and DIAG.INVALID.
 
@@ -733,7 +739,7 @@ times are measured by make test-unit-occ. Edge x0 of the exit is the first
 edge after the switch is complete, and never earlier than a + 2 for an end through the abort path, so
 an abort in a capture window, where dom_clk is already on clk_sys, has
 x0 = a + 2. From x0 on the exit timeline of an LBIST session applies, up
-to qreq_n rising at E = x0 + 10 + RESET_HOLD. CYCLES counts from edge 0 to E as
+to qreq_n rising at E = x0 + 11 + RESET_HOLD. CYCLES counts from edge 0 to E as
 in LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and
 the ended event is sent, which clears COMP_CFG.START in the JTAG domain and
 resets the framer. A refused request also clears START. STATUS.PASS is never
@@ -943,12 +949,15 @@ domain, so it keeps counting through a system reset. The values are:
 * dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
 * dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data
   never reaches the neighbouring domains as functional output before the domain
-  has been reset.
+  has been reset. Where they were 0 before the reset, dom_test_mode and
+  dom_mem_bypass are set one edge after dom_iso_en and dom_hold_en, no later
+  than the fourth edge that samples rst_sys_n low.
 * qreq_n is 1, pready is 0, otp_psel is 0, fault_det, fault_inf and irq are 0.
 
-Let r be the first edge at which rst_sys_n is sampled 1. dom_iso_en,
-dom_hold_en, dom_mem_bypass and dom_test_mode are cleared at edge r + 10, and
-dom_rst_n is set at edge r + 10 + RESET_HOLD at its reset value 16. APB
+Let r be the first edge at which rst_sys_n is sampled 1.
+dom_mem_bypass and dom_test_mode are cleared at edge r + 10, dom_iso_en and
+dom_hold_en at edge r + 11, and dom_rst_n is set at edge r + 11 + RESET_HOLD at
+its reset value 16. APB
 transfers complete again from edge r + 2. Commands are refused (PHASE = LOCKOUT)
 until dom_rst_n has been set, the synchronized qaccept_n is 1 and the
 synchronized qdeny is 0. All registers take their reset values.
