@@ -92,16 +92,13 @@ module wtn_clk_mux (
   assign block_settled = block_settle == SETTLE_W'(SETTLE_CYCLES);
   assign block_now = block_b | force_a;
 
-  // no reset: the tester reset holds the clk_b side cleared, which lifts the block
+  // No reset, and a tester reset does not lift the block either. Its synchronized copy outlasts
+  // the reset by two edges, in which clk_b may already have taken a request that the force cut.
   always_ff @(posedge clk_a) begin
     if (force_a) begin
       block_b <= 1'b1;
       block_settle <= '0;
       block_edges <= '0;
-    end else if (rst_b_a) begin
-      block_b <= 1'b0;
-      block_settle <= SETTLE_W'(SETTLE_CYCLES);
-      block_edges <= EDGES_W'(QUIET_EDGES);
     end else begin
       if (!block_settled) begin
         block_settle <= block_settle + 1'b1;

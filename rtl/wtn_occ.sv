@@ -1,7 +1,7 @@
 module wtn_occ
   import wtn_pkg::*;
 #(
-    parameter int unsigned STOP_CYCLES = 16
+    parameter int unsigned STOP_CYCLES = 4
 ) (
     input  logic                               clk_sys,
     input  logic                               rst,
@@ -13,7 +13,7 @@ module wtn_occ
 );
 
   localparam int unsigned TRAIN_W = 5;
-  localparam int unsigned IDLE_W = $clog2(STOP_CYCLES + 1);
+  localparam int unsigned IDLE_W = $clog2(STOP_CYCLES);
 
   typedef logic [TRAIN_W-1:0] train_t;
 
@@ -92,6 +92,8 @@ module wtn_occ
   end
 
   // stopped tester clock detector, kept running through a system reset
+  // A running clk_tst of 24 MHz or faster is seen at least every fourth clk_sys edge, jitter of
+  // the synchronizer included, so STOP_CYCLES edges without a tester edge mean a parked clock.
   wtn_rst_sync #(
       .STAGES(SYNC_STAGES)
   ) u_rst_tst_sys (
@@ -108,7 +110,8 @@ module wtn_occ
     end
   end
 
-  assign tst_stopped = idle_count == IDLE_W'(STOP_CYCLES);
+  // high in the cycle before the STOP_CYCLES-th edge without a tester edge, so force_sys rises there
+  assign tst_stopped = (idle_count == IDLE_W'(STOP_CYCLES - 1)) && !tst_edge;
 
   // clock source
   assign select_tst  = occ_if.ate_sel_tst && !rst;

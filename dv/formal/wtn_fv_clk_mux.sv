@@ -1,10 +1,12 @@
 module wtn_fv_clk_mux #(
-    parameter int unsigned A_MAX_PHASE = 1,
-    parameter int unsigned B_MAX_PHASE = 4,
+    parameter int unsigned A_HALF = 2,
+    parameter int unsigned B_MIN_HALF = 4,
+    parameter int unsigned B_MAX_HALF = 6,
     parameter int unsigned RESET_EDGES = 4,
-    parameter int unsigned PARK_STEPS = 32,
+    parameter int unsigned PARK_STEPS = 16,
     parameter bit TESTER_RESETS = 1'b1,
-    parameter int unsigned LATENCY = 60
+    parameter int unsigned LATENCY = 14,
+    parameter int unsigned POWER_UP_EDGES = 5
 ) (
     input logic gclk,
     input logic clk_a,
@@ -15,10 +17,12 @@ module wtn_fv_clk_mux #(
     input logic force_a
 );
 
-  localparam int unsigned PHASE_W = 6;
+  localparam int unsigned A_PHASE_W = $clog2(A_HALF + 1);
+  localparam int unsigned B_PHASE_W = $clog2(PARK_STEPS + 1);
+  localparam int unsigned OUT_PHASE_W = $clog2(B_MAX_HALF + 1);
   localparam int unsigned EDGES_W = $clog2(RESET_EDGES + 1);
   localparam int unsigned LATENCY_W = $clog2(LATENCY + 1);
-  localparam logic [PHASE_W-1:0] PHASE_MAX = '1;
+  localparam int unsigned HELD_W = $clog2(POWER_UP_EDGES + 1);
 
   logic rst_b_a;
   logic clk_out;
@@ -29,9 +33,11 @@ module wtn_fv_clk_mux #(
 
   logic clk_a_last;
   logic clk_b_last;
+  logic clk_out_last;
   logic a_rise;
-  logic [PHASE_W-1:0] a_phase;
-  logic [PHASE_W-1:0] b_phase;
+  logic [A_PHASE_W-1:0] a_phase;
+  logic [B_PHASE_W-1:0] b_phase;
+  logic [OUT_PHASE_W-1:0] out_phase;
   logic b_running;
   logic [EDGES_W-1:0] reset_edges;
   logic started;
@@ -41,6 +47,9 @@ module wtn_fv_clk_mux #(
   logic gate_a;
   logic gate_b;
   logic [LATENCY_W-1:0] waiting;
+  logic held;
+  logic first_step;
+  logic [HELD_W-1:0] held_edges;
 
   wtn_rst_sync u_rst_b_sync (
       .clk     (clk_a),
@@ -67,33 +76,50 @@ module wtn_fv_clk_mux #(
   assign gate_a = u_dut.u_gate_a.enable_latched;
   assign gate_b = u_dut.u_gate_b.enable_latched;
 
-  // gclk flops are turned into solver-step flops by formalff in the .sby, so they see every step
-  // clk_a runs, clk_b parks low or runs with high phases of at most B_MAX_PHASE steps
+  // gclk flops are turned into solver-step flops by formalff in the .sby, so they see every step.
+  // Each phase counter holds the number of steps its clock has kept its value before this step,
+  // saturating where no assumption or assertion looks further.
   always_ff @(posedge gclk) begin
     clk_a_last <= clk_a;
     clk_b_last <= clk_b;
-    a_phase <= clk_a != clk_a_last ? '0 : a_phase + 1'b1;
+    clk_out_last <= clk_out;
+    a_phase <= clk_a != clk_a_last ? A_PHASE_W'(1) : a_phase + 1'b1;
     if (clk_b != clk_b_last) begin
-      b_phase <= '0;
-    end else if (b_phase != PHASE_MAX) begin
+      b_phase <= B_PHASE_W'(1);
+    end else if (b_phase != B_PHASE_W'(PARK_STEPS)) begin
       b_phase <= b_phase + 1'b1;
+    end
+    if (clk_out != clk_out_last) begin
+      out_phase <= OUT_PHASE_W'(1);
+    end else if (out_phase != OUT_PHASE_W'(B_MAX_HALF)) begin
+      out_phase <= out_phase + 1'b1;
     end
   end
 
   assign a_rise = clk_a && !clk_a_last;
-  assign b_running = b_phase < PHASE_W'(B_MAX_PHASE);
+  assign b_running = b_phase <= B_PHASE_W'(B_MAX_HALF);
 
   initial begin
-    a_phase = '0;
-    b_phase = '0;
+    a_phase = A_PHASE_W'(A_HALF);
+    b_phase = B_PHASE_W'(B_MAX_HALF);
+    out_phase = '0;
     reset_edges = '0;
     waiting = '0;
+    held = 1'b1;
+    first_step = 1'b1;
+    held_edges = '0;
   end
 
+  // clk_a has half periods of exactly A_HALF steps (64 MHz). clk_b has half periods of B_MIN_HALF
+  // to B_MAX_HALF steps, or stops low for any time. The defaults span 32 MHz to 21.3 MHz, which
+  // holds the specified 24 to 32 MHz.
   always_comb begin
-    assume (a_phase < PHASE_W'(A_MAX_PHASE));
-    if (clk_b) begin
-      assume (b_running);
+    assume ((clk_a != clk_a_last) == (a_phase == A_PHASE_W'(A_HALF)));
+    if (clk_b != clk_b_last) begin
+      assume (b_phase >= B_PHASE_W'(B_MIN_HALF));
+    end
+    if (clk_b_last) begin
+      assume (b_phase < B_PHASE_W'(B_MAX_HALF) || clk_b != clk_b_last);
     end
   end
 
@@ -125,7 +151,7 @@ module wtn_fv_clk_mux #(
       assume (rst_a == rst_a_last && sel_b == sel_b_last && force_a == force_a_last);
     end
     if (force_a && !force_a_last) begin
-      assume (!clk_b && b_phase >= PHASE_W'(PARK_STEPS));
+      assume (!clk_b && !clk_b_last && b_phase == B_PHASE_W'(PARK_STEPS));
     end
   end
 
@@ -136,17 +162,44 @@ module wtn_fv_clk_mux #(
     end
   end
 
-  // with sel_b low and clk_b running, clk_a owns the output again within LATENCY steps
+  // Every output phase is a whole phase of one clock: none shorter than the clk_a half period,
+  // and no high phase longer than the longest clk_b half period, which two merged pulses exceed.
+  always_comb begin
+    if (started && clk_out != clk_out_last && out_phase != '0) begin
+      a_phase_whole : assert (out_phase >= OUT_PHASE_W'(A_HALF));
+    end
+    if (started && clk_out) begin
+      a_pulse_single : assert (out_phase < OUT_PHASE_W'(B_MAX_HALF) || clk_out != clk_out_last);
+    end
+  end
+
+  // with sel_b low and clk_b running, clk_a owns the output again within LATENCY clk_a edges
   always_ff @(posedge gclk) begin
     if (!started || sel_b || rst_a || !rst_b_n || rst_b_a || !b_running || gate_a) begin
       waiting <= '0;
-    end else if (waiting < LATENCY_W'(LATENCY)) begin
+    end else if (a_rise && waiting < LATENCY_W'(LATENCY)) begin
       waiting <= waiting + 1'b1;
     end
   end
 
   always_comb begin
     a_back_to_a : assert (waiting < LATENCY_W'(LATENCY));
+  end
+
+  // With both resets held from power-up, clk_a owns the output from the POWER_UP_EDGES-th edge.
+  // A rise in the first step is not counted, because no flop has a state before it.
+  always_ff @(posedge gclk) begin
+    held <= held && rst_a && !rst_b_n;
+    first_step <= 1'b0;
+    if (a_rise && !first_step && held_edges < HELD_W'(POWER_UP_EDGES)) begin
+      held_edges <= held_edges + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (held && rst_a && !rst_b_n && held_edges == HELD_W'(POWER_UP_EDGES) && !clk_a) begin
+      a_power_up_on_a : assert (gate_a);
+    end
   end
 
 endmodule

@@ -8,8 +8,8 @@ module occ_tb;
   localparam int unsigned SYS_HIGH = 7812;
   localparam int unsigned SYS_LOW = SYS_PERIOD - SYS_HIGH;
   localparam int unsigned TST_HALF = 15625;
-  localparam int unsigned SLOW_TST_HALF = 125000;
-  localparam int unsigned STOP_CYCLES = 16;
+  localparam int unsigned SLOW_TST_HALF = 20833;
+  localparam int unsigned STOP_CYCLES = 4;
   localparam int unsigned MAX_EDGES = 1 << 20;
 
   logic clk_sys;
@@ -99,6 +99,7 @@ module occ_tb;
   bit observed[NUM_GROUPS][RING];
   bit compare_enable;
   bit verbose;
+  bit running_only;
   int unsigned compared_pulses[NUM_GROUPS];
   int unsigned tester_pulses[NUM_GROUPS];
   int unsigned system_pulses[NUM_GROUPS];
@@ -219,6 +220,26 @@ module occ_tb;
       if (source_tester && width != tester_half)
         error($sformatf("group %0d tester pulse of %0t ps", g, width));
     end
+  end
+
+  // the merged clock inside the mux: every high phase is one whole clk_sys or clk_tst high phase
+  realtime mux_rise;
+  realtime mux_fall;
+  initial begin
+    mux_rise = -1;
+    mux_fall = -1;
+  end
+
+  always @(posedge dut.mux_clk) begin
+    if (mux_fall >= 0 && $realtime - mux_fall < SYS_LOW)
+      error($sformatf("mux output low phase of %0t ps", $realtime - mux_fall));
+    mux_rise = $realtime;
+  end
+
+  always @(negedge dut.mux_clk) begin
+    mux_fall = $realtime;
+    if (mux_rise >= 0 && $realtime - mux_rise != SYS_HIGH && $realtime - mux_rise != tester_half)
+      error($sformatf("mux output high phase of %0t ps", $realtime - mux_rise));
   end
 
   // tester pulses: tst_shift sampled at tester edge n pulses every group at edge n+1
@@ -522,14 +543,15 @@ module occ_tb;
       error("no tester pulse reached dom_clk while the tester clock was selected");
   endtask
 
-  // a running 4 MHz tester clock is never taken for a stopped one
+  // a running 24 MHz tester clock is never taken for a stopped one
   task automatic test_slow_tester();
     localparam int unsigned SHIFT_CYCLES = 48;
     int unsigned switch_limit;
-    switch_limit = 16 * 2 * SLOW_TST_HALF / SYS_PERIOD;
+    switch_limit = 40;
     tester_half = SLOW_TST_HALF;
     tester_running = 1;
     repeat (10) tick();
+    running_only = 1;
     for (int n = 0; n < 4; n++) begin
       int unsigned rises_before;
       int unsigned rises;
@@ -701,9 +723,15 @@ module occ_tb;
     return int'((longint'(t) - SYS_LOW) / SYS_PERIOD) + 1;
   endfunction
 
-  // The abort budget is 24 cycles from the APB write to the isolation release at x0 + 10.
-  // ate_sel_tst falls about 2 edges after the write, so the switch may take 11 edges.
-  localparam int unsigned ABORT_SWITCH_LIMIT = 11;
+  // Switch to clk_sys at the end of an ATE session, from the edge a that samples ate_sel_tst low
+  // to the edge that samples on_sys high. With clk_tst running at 24 to 32 MHz it takes at most
+  // RUN_SWITCH_EDGES. A stopped clk_tst is forced off no later than STOP_SWITCH_EDGES after the
+  // first clk_sys edge that follows its last rise, and a clock that stops during the switch leaves
+  // it complete by a + ABORT_SWITCH_EDGES. The deselect latency below counts one edge more.
+  localparam int unsigned RUN_SWITCH_EDGES = 11;
+  localparam int unsigned STOP_SWITCH_EDGES = 8;
+  localparam int unsigned ABORT_SWITCH_EDGES = 12;
+  localparam int unsigned ABORT_SWITCH_LIMIT = RUN_SWITCH_EDGES + 1;
 
   // a 32 MHz tester clock whose phase drifts against clk_sys through the test
   task automatic drifting_tester();
@@ -711,6 +739,11 @@ module occ_tb;
     tester_running = 1;
     repeat (10) tick();
   endtask
+
+  // the forced switch never takes a running tester clock for a stopped one
+  always @(posedge clk_sys) begin
+    if (running_only && dut.force_sys) error("running tester clock taken for a stopped one");
+  end
 
   // clear ate_sel_tst after edge s, return the first edge counted from s that samples on_sys
   task automatic deselect_timed(output int unsigned latency, input int unsigned limit);
@@ -771,6 +804,7 @@ module occ_tb;
   task automatic test_tst_shift();
     int unsigned latency;
     drifting_tester();
+    running_only = 1;
     for (int n = 0; n < 40; n++) begin
       select_timed(latency, 40);
       shift_density = $urandom_range(100);
@@ -798,6 +832,7 @@ module occ_tb;
     cfg_capture_t capture;
     drifting_tester();
     select_timed(out_latency, 40);
+    running_only = 1;
     for (int stagger = 0; stagger < 2; stagger++) begin
       for (int mask = 0; mask < 15; mask++) begin
         for (int pulses = 1; pulses <= MAX_PULSES; pulses++) begin
@@ -838,6 +873,7 @@ module occ_tb;
         "abort right after ate_on_tst"
     };
     drifting_tester();
+    running_only = 1;
     for (int n = 0; n < 400; n++) begin
       int unsigned phase;
       int unsigned start;
@@ -887,6 +923,7 @@ module occ_tb;
   task automatic test_cancel_sweep();
     int unsigned latency;
     drifting_tester();
+    running_only = 1;
     for (int n = 0; n < 600; n++) begin
       int unsigned offset;
       offset = n % 12;
@@ -1003,6 +1040,111 @@ module occ_tb;
     end
   endtask
 
+  // The session ends with clk_tst parked before the end cause or stopping 0 to 20 edges after it,
+  // at 32 and 24 MHz, in shift, in a pause between shifts, and in the switch back to clk_tst.
+  task automatic test_end_sweep();
+    string phase_name[3] = '{"shift", "between shifts", "switch back to clk_tst"};
+    for (int n = 0; n < 2 * 22 * 9; n++) begin
+      int unsigned half;
+      int stop_at;
+      int unsigned phase;
+      int unsigned a;
+      int unsigned sys_edge;
+      int unsigned last_edge;
+      int unsigned tester_before;
+      int unsigned latency;
+      bit stopped;
+      string name;
+      half = n % 2 ? SLOW_TST_HALF : TST_HALF;
+      stop_at = (n / 2) % 22 - 1;
+      phase = (n / 44) % 3;
+      tester_half = half - 30 + $urandom_range(60);
+      tester_running = 1;
+      occ_if.func = 0;
+      repeat (6) tick();
+      select_timed(latency, 40);
+      shift_density = 60;
+      shift_mode = phase == 1 ? 0 : 2;
+      repeat ($urandom_range(4, 20)) tick();
+      if (phase == 2) begin
+        end_tester_shift();
+        deselect_timed(latency, 40);
+        ate_capture_window();
+        occ_if.ate_sel_tst = 1;
+        repeat ($urandom_range(0, 8)) tick();
+      end
+
+      // parked 1 to 3 edges before a, or stopped at a + stop_at plus a fraction of a cycle
+      if (stop_at < 0) begin
+        @(negedge clk_tst);
+        tester_running = 0;
+        #(half + 1);
+        repeat ($urandom_range(1, 3)) tick();
+      end
+      a = edge_count + 1;
+      occ_if.ate_sel_tst = 0;
+      fork
+        begin
+          if (stop_at >= 0) begin
+            repeat (stop_at) tick();
+            #($urandom_range(SYS_PERIOD - 2));
+            tester_running = 0;
+          end
+        end
+        begin
+          while (!occ_if.on_sys && edge_count + 1 - a < 40) tick();
+          sys_edge = edge_count + 1;
+        end
+      join
+
+      // the clock stopped in the switch when its last rise comes before sys_edge
+      #(4 * tester_half);
+      stopped   = last_tester_rise < SYS_LOW + realtime'(sys_edge) * SYS_PERIOD;
+      last_edge = edge_after(last_tester_rise);
+      tick();
+      name = $sformatf(
+          "%s at %0d MHz, %s",
+          phase_name[phase],
+          half == TST_HALF ? 32 : 24,
+          stop_at < 0 ? "parked before a" : stopped ? "stopped in the switch" : "running"
+      );
+      note({"end in ", name, ", on_sys after a"}, sys_edge - a);
+      if (stopped)
+        note({"end in ", name, ", on_sys after the last tester edge"}, sys_edge - last_edge);
+      if (!occ_if.on_sys) error($sformatf("%s, stop at %0d: on_sys not set", name, stop_at));
+      else if (!stopped && sys_edge - a > RUN_SWITCH_EDGES)
+        error($sformatf("%s: on_sys at a + %0d, limit %0d", name, sys_edge - a, RUN_SWITCH_EDGES));
+      else if (stopped && sys_edge - a > ABORT_SWITCH_EDGES)
+        error($sformatf(
+              "%s, stop at %0d: on_sys at a + %0d, limit %0d",
+              name,
+              stop_at,
+              sys_edge - a,
+              ABORT_SWITCH_EDGES
+              ));
+      else if (stopped && sys_edge - last_edge > STOP_SWITCH_EDGES)
+        error($sformatf(
+              "%s, stop at %0d: on_sys %0d edges after the last tester edge, limit %0d",
+              name,
+              stop_at,
+              sys_edge - last_edge,
+              STOP_SWITCH_EDGES
+              ));
+
+      // functional pulses from the next edge, and nothing from the tester when it restarts
+      occ_if.func = 1;
+      shift_mode = 0;
+      tester_before = tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3];
+      repeat ($urandom_range(2, 24)) tick();
+      tester_running = 1;
+      repeat (24) tick();
+      if (tester_pulses[0] + tester_pulses[1] + tester_pulses[2] + tester_pulses[3] != tester_before)
+        error($sformatf("%s, stop at %0d: tester pulse after on_sys", name, stop_at));
+      occ_if.func = 0;
+      tick();
+    end
+  endtask
+
   // the tester stops clk_tst in mid-shift and resumes: no switch, one pulse per tst_shift
   task automatic test_tester_pause();
     int unsigned latency;
@@ -1053,6 +1195,7 @@ module occ_tb;
       int unsigned last_edge;
       int first_pulse;
       phase = n % 3;
+      tester_half = ((n / 3) % 2 ? SLOW_TST_HALF : TST_HALF) - 30 + $urandom_range(60);
       tester_running = 1;
       select_timed(latency, 40);
       shift_density = $urandom_range(100);
@@ -1091,9 +1234,20 @@ module occ_tb;
         error($sformatf("%s: no clk_sys pulse after a reset of %0d cycles", name[phase], hold));
       end else begin
         note(name[phase], first_pulse - first_edge);
-        if (phase == 1)
+        if (phase == 1) begin
           note("system reset, first pulse after the last tester edge", first_pulse - edge_after(
                last_tester_rise));
+          if (first_pulse > first_edge + 1 && first_pulse - edge_after(
+                  last_tester_rise
+              ) > STOP_SWITCH_EDGES)
+            error($sformatf(
+                  "%s: first pulse %0d edges after the last tester edge",
+                  name[phase],
+                  first_pulse - edge_after(
+                      last_tester_rise
+                  )
+                  ));
+        end
         for (int e = first_pulse; e <= last_edge + ABORT_SWITCH_LIMIT + 2; e++)
         if (!reset_pulse.exists(e))
           error($sformatf(
@@ -1104,7 +1258,7 @@ module occ_tb;
                 last_edge,
                 first_pulse
                 ));
-        if (phase == 0 && first_pulse - first_edge > ABORT_SWITCH_LIMIT)
+        if (phase == 0 && first_pulse - first_edge > RUN_SWITCH_EDGES)
           error($sformatf(
                 "%s: first pulse %0d edges after the reset", name[phase], first_pulse - first_edge
                 ));
@@ -1138,6 +1292,7 @@ module occ_tb;
     occ_if.tst_shift = 0;
     stall_check = 0;
     reset_watch = 0;
+    running_only = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1177,6 +1332,7 @@ module occ_tb;
       "abort_parked": test_abort_parked();
       "cancel_sweep": test_cancel_sweep();
       "tester_reset": test_tester_reset();
+      "end_sweep": test_end_sweep();
       "tester_pause": test_tester_pause();
       "reset_tester": test_reset_tester();
       default: error($sformatf("unknown test %s", test_name));
@@ -1192,6 +1348,8 @@ module occ_tb;
       error("no pulse compared");
     if (mux_gap_min >= 0)
       $display("smallest gap between the two clocks in the mux: %0t ps", mux_gap_min);
+    if (mux_gap_min >= 0 && mux_gap_min < 2 * SYS_PERIOD)
+      error("less than two clk_sys periods between the two clocks in the mux");
     foreach (stat_count[name])
     $display(
         "%s: min %0d max %0d edges over %0d", name, stat_min[name], stat_max[name], stat_count[name]
