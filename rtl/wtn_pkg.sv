@@ -31,7 +31,7 @@ package wtn_pkg;
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned K_ENTER = 5;
   localparam int unsigned K_SLICE = 4;
-  localparam int unsigned K_EXIT_FIXED = 10;
+  localparam int unsigned K_EXIT_FIXED = 11;
   localparam int unsigned SE_SETTLE = 2;
   localparam int unsigned RESET_SETTLE = 8;
   // checked by the bound checkers

@@ -21,7 +21,8 @@ module wtn_qch
 
   // domain reset sequence steps, counted from x0 (or from the end of a system reset)
   localparam logic [STEP_W-1:0] RESET_ASSERT_STEP = STEP_W'(SE_SETTLE - 1);
-  localparam logic [STEP_W-1:0] CONTROLS_RELEASE_STEP = STEP_W'(SE_SETTLE + RESET_SETTLE - 1);
+  localparam logic [STEP_W-1:0] TEST_RELEASE_STEP = STEP_W'(SE_SETTLE + RESET_SETTLE - 1);
+  localparam logic [STEP_W-1:0] ISOLATION_RELEASE_STEP = TEST_RELEASE_STEP + STEP_W'(1);
   // the internal reset ends one edge after rst_sys_n is sampled high, which is step 1
   localparam logic [STEP_W-1:0] POST_RESET_STEP = STEP_W'(1);
 
@@ -99,7 +100,7 @@ module wtn_qch
 
   assign accepted = !accept_sync_n;
   assign sequencing = (state == Q_RESET_SEQ) || (state == Q_EXIT);
-  assign hold_done = step == (CONTROLS_RELEASE_STEP + STEP_W'(hold_target));
+  assign hold_done = step == (ISOLATION_RELEASE_STEP + STEP_W'(hold_target));
   assign timer_expired = timer == (ctrl.cfg.qtimeout - TIMER_W'(1));
   assign retry_expired = timer == (TIMER_W'(ctrl.cfg.qch.retry_wait) - TIMER_W'(1));
   assign owned = (state == Q_STOPPED) || (state == Q_EXIT);
@@ -264,7 +265,8 @@ module wtn_qch
   assign qch.wake = active_sync;
 
   assign xctl.enter = qch.enter;
-  assign xctl.release_controls = sequencing && (step == CONTROLS_RELEASE_STEP);
+  assign xctl.release_test = sequencing && (step == TEST_RELEASE_STEP);
+  assign xctl.release_isolation = sequencing && (step == ISOLATION_RELEASE_STEP);
 
   assign qreq_n = qreq_n_reg;
   assign dom_rst_n = dom_rst_n_reg;

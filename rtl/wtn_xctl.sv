@@ -35,16 +35,47 @@ module wtn_xctl
   };
 
   test_controls_t controls;
+  logic isolated;
+  logic entering;
   logic [NUM_CHAINS-1:0] chain_mask;
 
-  // controls come out of reset asserted and are released by the reset sequence
+  assign isolated = controls.iso_en && controls.hold_en;
+
+  // Isolation and hold are set an edge before test mode and bypass and cleared an edge
+  // after them. In reset test mode and bypass follow isolation, so a reset that arrives
+  // with the domain functional sets them one edge after the clamp.
   always_ff @(posedge clk) begin
     if (rst) begin
-      controls <= CONTROLS_ASSERTED;
-    end else if (xctl.enter) begin
-      controls <= CONTROLS_ASSERTED;
-    end else if (xctl.release_controls) begin
-      controls <= CONTROLS_RELEASED;
+      entering <= 1'b0;
+      controls.iso_en <= CONTROLS_ASSERTED.iso_en;
+      controls.hold_en <= CONTROLS_ASSERTED.hold_en;
+      if (isolated) begin
+        controls.test_mode  <= CONTROLS_ASSERTED.test_mode;
+        controls.mem_bypass <= CONTROLS_ASSERTED.mem_bypass;
+      end else begin
+        controls.test_mode  <= CONTROLS_RELEASED.test_mode;
+        controls.mem_bypass <= CONTROLS_RELEASED.mem_bypass;
+      end
+    end else begin
+      entering <= xctl.enter;
+
+      // isolation and hold
+      if (xctl.enter) begin
+        controls.iso_en  <= CONTROLS_ASSERTED.iso_en;
+        controls.hold_en <= CONTROLS_ASSERTED.hold_en;
+      end else if (xctl.release_isolation) begin
+        controls.iso_en  <= CONTROLS_RELEASED.iso_en;
+        controls.hold_en <= CONTROLS_RELEASED.hold_en;
+      end
+
+      // test mode and bypass
+      if (entering) begin
+        controls.test_mode  <= CONTROLS_ASSERTED.test_mode;
+        controls.mem_bypass <= CONTROLS_ASSERTED.mem_bypass;
+      end else if (xctl.release_test) begin
+        controls.test_mode  <= CONTROLS_RELEASED.test_mode;
+        controls.mem_bypass <= CONTROLS_RELEASED.mem_bypass;
+      end
     end
   end
 

@@ -14,19 +14,20 @@ module wtn_qch_chk
     input logic watchdog,
     input logic released,
     input logic ready,
-    input logic release_controls,
+    input logic release_test,
+    input logic release_isolation,
     input logic [COUNT_W-1:0] predict
 );
 
-  logic controls_released;
+  logic isolation_released;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      controls_released <= 1'b0;
+      isolation_released <= 1'b0;
     end else if (enter) begin
-      controls_released <= 1'b0;
-    end else if (release_controls) begin
-      controls_released <= 1'b1;
+      isolation_released <= 1'b0;
+    end else if (release_isolation) begin
+      isolation_released <= 1'b1;
     end
   end
 
@@ -49,15 +50,26 @@ module wtn_qch_chk
 
   assert property (@(posedge clk) disable iff (rst) released |-> (qreq_n && accept_sync_n));
 
-  assert property (@(posedge clk) disable iff (rst) !(enter && release_controls));
+  assert property (@(posedge clk) disable iff (rst)
+    !(enter && release_test) && !(enter && release_isolation));
+
+  // test mode and bypass are released one edge before isolation and hold
+  assert property (@(posedge clk) disable iff (rst) release_test |=> release_isolation);
+
+  assert property (@(posedge clk) disable iff (rst) release_isolation |-> $past(release_test));
+
+  // the domain is held in reset while isolation falls
+  assert property (@(posedge clk) disable iff (rst) release_isolation |-> !dom_rst_n);
+
+  assert property (@(posedge clk) disable iff (rst) release_isolation |=> !dom_rst_n);
 
   assert property (@(posedge clk) disable iff (rst) watchdog |-> !qreq_n);
 
   // an ate session has PREDICT 0 and no session watchdog
   assert property (@(posedge clk) disable iff (rst) watchdog |-> (predict != '0));
 
-  // the domain leaves reset only after the test controls are released
-  assert property (@(posedge clk) disable iff (rst) $rose(dom_rst_n) |-> controls_released);
+  // the domain leaves reset only after isolation is released
+  assert property (@(posedge clk) disable iff (rst) $rose(dom_rst_n) |-> isolation_released);
 
   // the test owns the domain only with the request granted
   assert property (@(posedge clk) disable iff (rst) exit |-> (!qreq_n && !accept_sync_n));
@@ -78,6 +90,7 @@ bind wtn_qch wtn_qch_chk u_qch_chk (
     .watchdog(qch.watchdog),
     .released(qch.released),
     .ready(qch.ready),
-    .release_controls(xctl.release_controls),
+    .release_test(xctl.release_test),
+    .release_isolation(xctl.release_isolation),
     .predict(qch.predict)
 );

@@ -4,7 +4,8 @@ module wtn_xctl_chk
     input logic clk,
     input logic rst,
     input logic enter,
-    input logic release_controls,
+    input logic release_test,
+    input logic release_isolation,
     input logic mask_load,
     input logic [NUM_CHAINS-1:0] chain_mask,
     input logic dom_test_mode,
@@ -13,19 +14,80 @@ module wtn_xctl_chk
     input logic dom_mem_bypass
 );
 
-  // the four controls move together
-  assert property (@(posedge clk) disable iff (rst)
-    (dom_iso_en == dom_test_mode) && (dom_hold_en == dom_test_mode)
-      && (dom_mem_bypass == dom_test_mode));
+  // The controls power up at random values, so the checks start after two
+  // consecutive reset edges, from which all four are set.
+  // verilator lint_off PROCASSINIT
+  logic [1:0] reset_edges = '0;
+  // verilator lint_on PROCASSINIT
+  logic armed;
+  logic isolated;
+  logic testing;
+  logic isolated_last;
+  logic testing_last;
+  logic rst_last;
+  logic rst_before;
+  logic entered;
+  logic [1:0] isolation_pair;
+  logic [1:0] test_pair;
 
-  assert property (@(posedge clk) disable iff (rst) !(enter && release_controls));
+  always_ff @(posedge clk) begin
+    if (!armed) reset_edges <= rst ? reset_edges + 2'd1 : 2'd0;
+  end
 
-  assert property (@(posedge clk) disable iff (rst) enter |=> dom_test_mode);
+  assign armed = reset_edges == 2'd2;
+  assign isolated = dom_iso_en && dom_hold_en;
+  assign testing = dom_test_mode || dom_mem_bypass;
+  assign isolation_pair = {dom_iso_en, dom_hold_en};
+  assign test_pair = {dom_test_mode, dom_mem_bypass};
 
-  assert property (@(posedge clk) disable iff (rst) release_controls |=> !dom_test_mode);
+  // previous edges
+  always_ff @(posedge clk) begin
+    isolated_last <= isolated;
+    testing_last <= testing;
+    rst_last <= rst;
+    rst_before <= rst_last;
+    entered <= enter && !rst;
+  end
 
-  assert property (@(posedge clk) disable iff (rst) (!enter && !release_controls) |=> $stable(
-      dom_test_mode
+  // the pairs move together
+  assert property (@(posedge clk) disable iff (!armed) dom_hold_en == dom_iso_en);
+
+  assert property (@(posedge clk) disable iff (!armed) dom_mem_bypass == dom_test_mode);
+
+  // isolation and hold set at least one edge before test mode and bypass
+  assert property (@(posedge clk) disable iff (!armed) testing |-> isolated && isolated_last);
+
+  // isolation and hold cleared at least one edge after test mode and bypass
+  assert property (@(posedge clk) disable iff (!armed) !isolated |-> !testing_last);
+
+  // system reset: isolation from the first reset edge, test mode from the second
+  assert property (@(posedge clk) disable iff (!armed) rst_last |-> isolated);
+
+  assert property (@(posedge clk) disable iff (!armed) rst_last && rst_before |-> testing);
+
+  // strobes from the channel
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    !(enter && release_test) && !(enter && release_isolation)
+      && !(release_test && release_isolation));
+
+  assert property (@(posedge clk) disable iff (rst || !armed) enter |=> isolated);
+
+  assert property (@(posedge clk) disable iff (rst || !armed) entered |=> testing);
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    release_test |=> !testing && isolated);
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    release_isolation |=> !dom_iso_en && !dom_hold_en);
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    (!enter && !release_isolation) |=> $stable(
+      isolation_pair
+  ));
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    (!entered && !release_test) |=> $stable(
+      test_pair
   ));
 
   // chain mask only changes at a slice load
@@ -37,7 +99,8 @@ bind wtn_xctl wtn_xctl_chk u_xctl_chk (
     .clk(clk),
     .rst(rst),
     .enter(xctl.enter),
-    .release_controls(xctl.release_controls),
+    .release_test(xctl.release_test),
+    .release_isolation(xctl.release_isolation),
     .mask_load(xctl.mask_load),
     .chain_mask(chain_mask),
     .dom_test_mode(dom_test_mode),

@@ -759,7 +759,7 @@ module seq_tb;
     pats   = ctrl_if.cfg.session.pats;
     length = ctrl_if.cfg.session.chain_len;
     window = train_length(ctrl_if.cfg.capture) + 4;
-    return 5 + slices * ((pats + 1) * length + pats * window + 4) + 10 + ctrl_if.cfg.qch.reset_hold;
+    return 5 + slices * ((pats + 1) * length + pats * window + 4) + 11 + ctrl_if.cfg.qch.reset_hold;
   endfunction
 
   // session plan and checker
@@ -809,6 +809,7 @@ module seq_tb;
       if (r >= 3 && t.cycles != 2) error($sformatf("%s CYCLES %0d", where, t.cycles));
       if (r >= 3 && t.predict != 2) error($sformatf("%s PREDICT %0d", where, t.predict));
       if (r >= 3 && !t.aborted) error($sformatf("%s STATUS.ABORTED clear", where));
+      if (r >= 3 && !t.done) error($sformatf("%s STATUS.DONE clear", where));
     end
   endtask
 
@@ -914,7 +915,7 @@ module seq_tb;
         aborted   = 1;
       end
     end
-    end_edge = exit_edge + 10 + hold;
+    end_edge = exit_edge + 11 + hold;
     check_exit = exit_edge;
     check_natural = natural_exit;
     if (verbose)
@@ -946,7 +947,8 @@ module seq_tb;
       trace_t previous;
       bit want_pulse[NUM_GROUPS];
       bit want_se;
-      bit want_controls;
+      bit want_isolation;
+      bit want_test;
       bit want_unload;
       bit want_pattern_last;
       bit want_interval_last;
@@ -1021,16 +1023,21 @@ module seq_tb;
         error($sformatf("%s dom_se %0b, expected %0b", where, t.dom_se, want_se));
       end
 
-      want_controls = (r - 1 >= 2 && r - 1 < exit_edge + 10);
-      if ({t.test_mode, t.iso, t.hold, t.bypass} != {4{want_controls}} && mismatches < 12) begin
+      // isolation and hold from edge 2 to x0+11, test mode and bypass from edge 3 to x0+10
+      want_isolation = (r - 1 >= 2 && r - 1 < exit_edge + 11);
+      want_test = (r - 1 >= 3 && r - 1 < exit_edge + 10);
+      if ({t.test_mode, t.iso, t.hold, t.bypass} != {want_test, want_isolation, want_isolation, want_test} &&
+          mismatches < 12) begin
         mismatches++;
         error($sformatf(
-              "%s test_mode/iso/hold/bypass %b, expected %0b",
+              "%s test_mode/iso/hold/bypass %b, expected %b",
               where,
               {
                 t.test_mode, t.iso, t.hold, t.bypass
               },
-              want_controls
+              {
+                want_test, want_isolation, want_isolation, want_test
+              }
               ));
       end
       if (t.dom_rst_n != !(r - 1 >= exit_edge + 2 && r - 1 < end_edge) && mismatches < 12) begin
@@ -1198,6 +1205,35 @@ module seq_tb;
     end
   endtask
 
+  // isolation and hold lead test mode and bypass by an edge on every path, with the
+  // domain in reset when isolation falls
+  task automatic check_control_order();
+    int unsigned first;
+    int unsigned falls;
+    int unsigned rises;
+    first = 0;
+    while (first + 1 < trace.size() && !(trace[first].rst && trace[first+1].rst)) first++;
+    falls = 0;
+    rises = 0;
+    for (int unsigned n = first + 3; n < trace.size(); n++) begin
+      trace_t t;
+      trace_t previous;
+      t = trace[n];
+      previous = trace[n-1];
+      if ((t.test_mode || t.bypass) && !(t.iso && t.hold && previous.iso && previous.hold))
+        error($sformatf("edge %0d: test mode or bypass without isolation one edge before", n - 1));
+      if (!(t.iso && t.hold) && (previous.test_mode || previous.bypass))
+        error($sformatf("edge %0d: isolation released with test mode or bypass set", n - 1));
+      if (previous.iso && !t.iso) begin
+        falls++;
+        if (previous.dom_rst_n || t.dom_rst_n)
+          error($sformatf("edge %0d: isolation released with dom_rst_n high", n - 1));
+      end
+      if (t.test_mode && !previous.test_mode) rises++;
+    end
+    if (verbose) $display("control order: %0d test mode rises, %0d isolation falls", rises, falls);
+  endtask
+
   // drives one session from RUN to release, with an optional abort at a chosen edge
   task automatic run_session(input cmd_op_e op, input int slice, input int abort_after,
                              output bit refused);
@@ -1286,7 +1322,7 @@ module seq_tb;
     if (refused) error("reset configuration refused");
     else begin
       $display("PREDICT %0d", trace[plan.run_edge+1].predict);
-      if (trace[plan.run_edge+1].predict != (slices == 1 ? 40121 : 1282911))
+      if (trace[plan.run_edge+1].predict != (slices == 1 ? 40122 : 1282912))
         error($sformatf("PREDICT %0d", trace[plan.run_edge+1].predict));
       check_session(cycle);
     end
@@ -1836,6 +1872,8 @@ module seq_tb;
   task automatic test_reset();
     for (int n = 0; n < 4; n++) begin
       int unsigned release_edge;
+      int unsigned reset_edge;
+      int unsigned reset_length;
       int unsigned hold;
       bit refused;
       random_config(2, 32, 8);
@@ -1843,32 +1881,51 @@ module seq_tb;
       hold = ctrl_if.cfg.qch.reset_hold;
       plan.otp_slice_position = -1;
       wait_ready();
+      // the first reset comes before the accept, with the domain functional
+      reset_length = $urandom_range(n == 0 ? 2 : 1, 5);
       fork
         run_session(CMD_RUN, 0, -1, refused);
         begin
-          repeat ($urandom_range(10, 300)) tick();
-          reset_block($urandom_range(1, 5));
+          repeat (n == 0 ? $urandom_range(1, 8) : $urandom_range(10, 300)) tick();
+          reset_edge = cycle;
+          reset_block(reset_length);
         end
       join_any
       disable fork;
       ctrl_if.cmd_valid = 0;
       release_edge = cycle;
 
+      // isolation and hold from the first reset edge, test mode and bypass from the second
+      if (!trace[reset_edge].rst || trace[reset_edge-1].rst) error("bench: reset edge misplaced");
+      if (!trace[reset_edge+1].iso || !trace[reset_edge+1].hold)
+        error("isolation and hold not set by the first reset edge");
+      if (trace[reset_edge].iso) begin
+        if (!trace[reset_edge+1].test_mode || !trace[reset_edge+1].bypass)
+          error("test mode and bypass cleared by a reset in the session");
+      end else begin
+        if (trace[reset_edge+1].test_mode || trace[reset_edge+1].bypass)
+          error("test mode and bypass set together with isolation by the reset");
+        if (reset_length >= 2 && (!trace[reset_edge+2].test_mode || !trace[reset_edge+2].bypass))
+          error("test mode and bypass not set by the second reset edge");
+      end
+      if (n == 0 && (trace[reset_edge].iso || trace[reset_edge].test_mode))
+        error("bench: the first reset did not come with the domain functional");
+
       // command in the first cycle after reset
       command(CMD_RUN, 0);
       if (!command_refused) error("RUN accepted in the first cycle after reset");
       repeat (hold + 20) tick();
-      for (int r = -1; r <= 10 + hold; r++) begin
+      for (int r = -1; r <= 11 + hold; r++) begin
         trace_t t;
         t = trace[release_edge+r];
-        if ({t.test_mode, t.iso, t.hold, t.bypass} != {4{r <= 8}})
+        if ({t.test_mode, t.iso, t.hold, t.bypass} != {r <= 8, r <= 9, r <= 9, r <= 8})
           error($sformatf(
                 "reset release edge %0d: controls %b", r, {t.test_mode, t.iso, t.hold, t.bypass}));
-        if (t.dom_rst_n != (r > 8 + hold))
+        if (t.dom_rst_n != (r > 9 + hold))
           error($sformatf("reset release edge %0d: dom_rst_n %0b", r, t.dom_rst_n));
         if (t.pulse != '1) error($sformatf("reset release edge %0d: pulses %b", r, t.pulse));
         if (t.dom_se || !t.qreq_n) error($sformatf("reset release edge %0d: dom_se or qreq_n", r));
-        if (t.ready && r <= 8 + hold)
+        if (t.ready && r <= 9 + hold)
           error($sformatf("reset release edge %0d: READY during the lockout", r));
       end
       for (int m = release_edge - 3; m < release_edge; m++) begin
@@ -2275,13 +2332,14 @@ module seq_tb;
         if (t.qreq_n != (r >= 3)) error($sformatf("cancelled ate session edge %0d: qreq_n", r));
         if (t.ev_done != (r == 2) || t.ate_ended != (r == 2) || t.ctrl_ate_ended != (r == 2))
           error($sformatf("cancelled ate session edge %0d: ev_done or ended", r));
-        if (r >= 3 && (t.cycles != 2 || t.predict != 0 || !t.aborted || !t.comp_status.ended))
+        if (r >= 3 && (t.cycles != 2 || t.predict != 0 || !t.aborted || !t.done || !t.comp_status.ended))
           error($sformatf(
-                "cancelled ate session edge %0d: CYCLES %0d PREDICT %0d ABORTED %0b ENDED %0b",
+                "cancelled ate session edge %0d: CYCLES %0d PREDICT %0d ABORTED %0b DONE %0b ENDED %0b",
                 r,
                 t.cycles,
                 t.predict,
                 t.aborted,
+                t.done,
                 t.comp_status.ended
                 ));
       end
@@ -2289,8 +2347,11 @@ module seq_tb;
     end
 
     // enter
-    if (!trace[origin+3].test_mode || trace[origin+2].test_mode)
-      error("test controls not set at edge 2");
+    if (!trace[origin+3].iso || !trace[origin+3].hold || trace[origin+2].iso || trace[origin+2].hold)
+      error("isolation and hold not set at edge 2");
+    if (!trace[origin+4].test_mode || !trace[origin+4].bypass || trace[origin+3].test_mode ||
+        trace[origin+3].bypass)
+      error("test mode and bypass not set at edge 3");
     if (cause > origin + 3 && (!trace[origin+4].dom_se || trace[origin+3].dom_se))
       error("dom_se not set at edge 3");
     if (cause > origin + 4 && (!trace[origin+4].sel_tst || trace[origin+3].sel_tst))
@@ -2396,7 +2457,7 @@ module seq_tb;
       error("clock never back on clk_sys after the end");
       return;
     end
-    end_edge = x0 + 10 + hold;
+    end_edge = x0 + 11 + hold;
     if (verbose)
       $display(
           "ate session origin %0d entered %0d cause %0d x0 %0d E %0d, %0d captures, natural %0b",
@@ -2424,9 +2485,10 @@ module seq_tb;
     if (!trace[x0+2].dom_rst_n || trace[x0+3].dom_rst_n || trace[end_edge].dom_rst_n ||
         !trace[end_edge+1].dom_rst_n)
       error("dom_rst_n not low from x0+2 to E");
-    if (!trace[x0+10].iso || !trace[x0+10].test_mode || trace[x0+11].iso || trace[x0+11].test_mode ||
-        trace[x0+11].hold || trace[x0+11].bypass)
-      error("test controls not released at x0+10");
+    if (!trace[x0+10].test_mode || !trace[x0+10].bypass || trace[x0+11].test_mode || trace[x0+11].bypass)
+      error("test mode and bypass not released at x0+10");
+    if (!trace[x0+11].iso || !trace[x0+11].hold || trace[x0+12].iso || trace[x0+12].hold)
+      error("isolation and hold not released at x0+11");
     if (trace[end_edge].qreq_n || !trace[end_edge+1].qreq_n) error("qreq_n not set at E");
     for (int n = q; n <= end_edge + 3; n++) begin
       if (trace[n].ev_done != (n == end_edge) || trace[n].ate_ended != (n == end_edge) ||
@@ -2948,6 +3010,7 @@ module seq_tb;
     endcase
 
     repeat (10) tick();
+    check_control_order();
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
