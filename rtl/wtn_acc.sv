@@ -89,7 +89,8 @@ module wtn_acc
 
   // tap
   // tap_reset is set asynchronously by trst_n and released on a tck edge, so it serves as the
-  // asynchronous reset of the COMP_CFG handshake and as the synchronous reset of the tck side
+  // asynchronous reset of the COMP_CFG handshake and of the jtag reset synchronizer, and as the
+  // synchronous reset of the tck side
   // verilator lint_off SYNCASYNCNET
   logic tap_reset;
   // verilator lint_on SYNCASYNCNET
@@ -100,7 +101,6 @@ module wtn_acc
   comp_cfg_t ate_cfg;
   logic jtag_reset;
   comp_status_t comp_status_tck;
-  logic ate_ended_tck;
   logic net_select;
   logic net_capture;
   logic net_shift;
@@ -119,7 +119,6 @@ module wtn_acc
       .cfg_word   (cfg_word),
       .cfg_ready  (cfg_ready),
       .comp_status(comp_status_tck),
-      .ate_ended  (ate_ended_tck),
       .net_select (net_select),
       .net_capture(net_capture),
       .net_shift  (net_shift),
@@ -151,15 +150,19 @@ module wtn_acc
   );
 
   // jtag reset into the system domain
-  wtn_sync #(
-      .WIDTH(1),
+  // A trst_n pulse can reset the tap and be gone before the next clk_sys edge, so the
+  // synchronizer catches it asynchronously and releases it on clk_sys edges.
+  logic tap_reset_n;
+
+  assign tap_reset_n = ~tap_reset;
+
+  wtn_rst_sync #(
       .STAGES(2),
-      .RESET_VALUE(1'b1)
+      .CATCH_PULSES(1'b1)
   ) u_jtag_reset_sync (
-      .clk(clk),
-      .rst(rst),
-      .d  (tap_reset),
-      .q  (jtag_reset)
+      .clk     (clk),
+      .rst_n_in(tap_reset_n),
+      .rst     (jtag_reset)
   );
 
   // COMP_CFG updates into the system domain
@@ -178,6 +181,12 @@ module wtn_acc
       .dst_valid       (ate_request),
       .dst_data        (ate_cfg)
   );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // COMP_CFG has no update stage in the tap, so the ended event has no reader in the JTAG domain
+  logic ended_unused;
+  assign ended_unused = ctrl.ate_ended;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl.ate_request = ate_request;
   assign ctrl.ate_cfg = ate_cfg;
@@ -211,16 +220,6 @@ module wtn_acc
       .src_in_reset_dst(1'b0),
       .dst_valid       (status_valid),
       .dst_data        (comp_status_tck)
-  );
-
-  // ended event into the tck domain
-  wtn_sync_pulse u_ended_sync (
-      .src_clk  (clk),
-      .src_rst  (rst),
-      .src_pulse(ctrl.ate_ended),
-      .dst_clk  (tck),
-      .dst_rst  (tap_reset),
-      .dst_pulse(ate_ended_tck)
   );
 
 endmodule

@@ -76,7 +76,10 @@ module wtn_ate
   assign cfg = ate_if.cfg;
 
   // tester-side resets
-  wtn_rst_sync u_rst_tst (
+  wtn_rst_sync #(
+      .STAGES(2),
+      .CATCH_PULSES(1'b1)
+  ) u_rst_tst (
       .clk     (clk_tst),
       .rst_n_in(rst_tst_n),
       .rst     (rst_tst)
@@ -275,7 +278,10 @@ module wtn_ate
   assign ate_if.capture_req = capture_take & ate_if.entered;
 
   // system side
-  wtn_rst_sync u_tst_reset_sync (
+  wtn_rst_sync #(
+      .STAGES(2),
+      .CATCH_PULSES(1'b1)
+  ) u_tst_reset_sync (
       .clk     (clk_sys),
       .rst_n_in(rst_tst_n),
       .rst     (ate_if.tst_reset)

@@ -1,5 +1,6 @@
 module wtn_rst_sync #(
-    parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2,
+    parameter bit CATCH_PULSES = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n_in,
@@ -9,10 +10,26 @@ module wtn_rst_sync #(
   // the chain is the reset source, so it has no reset of its own
   logic [STAGES-1:0] stage;
 
-  always_ff @(posedge clk) begin
-    stage[0] <= ~rst_n_in;
-    for (int i = 1; i < STAGES; i++) begin
-      stage[i] <= stage[i-1];
+  if (CATCH_PULSES) begin : g_catch
+    // A pulse shorter than a clock period is held by two flops set asynchronously, and rst is
+    // taken from them through the plain stages, so it still rises and falls on clock edges.
+    // Two catch flops keep the pulse for a whole period when it ends just before an edge.
+    logic [1:0] caught;
+
+    always_ff @(posedge clk or negedge rst_n_in) begin
+      if (!rst_n_in) begin
+        caught <= '1;
+      end else begin
+        caught <= {caught[0], 1'b0};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      stage <= {stage[STAGES-2:0], caught[1]};
+    end
+  end else begin : g_sample
+    always_ff @(posedge clk) begin
+      stage <= {stage[STAGES-2:0], ~rst_n_in};
     end
   end
 

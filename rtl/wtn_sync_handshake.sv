@@ -15,6 +15,9 @@ module wtn_sync_handshake #(
 );
 
   localparam int unsigned SYNC_STAGES = 2;
+  // source edges a reset is held for inside the block, the largest ratio of the source clock
+  // to the destination clock (clk_sys to tck)
+  localparam int unsigned RESET_EDGES = 4;
 
   logic                   request;
   logic                   request_next;
@@ -30,6 +33,7 @@ module wtn_sync_handshake #(
   logic                   acknowledge;
   logic                   take;
   logic                   delivering;
+  logic [RESET_EDGES-2:0] reset_hold;
 
   // source side
   assign acknowledge_seen = acknowledge_src[SYNC_STAGES-1];
@@ -38,12 +42,20 @@ module wtn_sync_handshake #(
   assign accept = src_valid & src_ready;
   assign request_next = accept | (request & ~acknowledge_seen);
 
-  // both return synchronizers reset to 1, so after any reset the source waits until the
-  // destination is seen idle before it takes a new word
+  // Both return synchronizers reset to 1, so after any reset the source waits until the
+  // destination is seen idle before it takes a new word. The reset is held inside for
+  // RESET_EDGES source edges, because a shorter one can end before a slow destination has seen
+  // the cut request, and the source would then read idle from before the cut.
   if (SRC_ASYNC_RESET) begin : g_src_async
     // asynchronous clear, so the request is low while tck or clk_tst is not running
     always_ff @(posedge src_clk or posedge src_rst) begin
       if (src_rst) begin
+        reset_hold <= '1;
+        request <= 1'b0;
+        acknowledge_src <= '1;
+        busy_src <= '1;
+      end else if (reset_hold[0]) begin
+        reset_hold <= reset_hold >> 1;
         request <= 1'b0;
         acknowledge_src <= '1;
         busy_src <= '1;
@@ -56,6 +68,11 @@ module wtn_sync_handshake #(
   end else begin : g_src_sync
     always_ff @(posedge src_clk) begin
       if (src_rst) begin
+        reset_hold <= '1;
+      end else begin
+        reset_hold <= reset_hold >> 1;
+      end
+      if (src_rst || reset_hold[0]) begin
         request <= 1'b0;
         acknowledge_src <= '1;
         busy_src <= '1;

@@ -8,61 +8,37 @@ module wtn_sync_pulse (
 );
 
   localparam int unsigned SYNC_STAGES = 2;
-  localparam int unsigned REVERT_DELAY = 2 * (SYNC_STAGES + 1);
 
   logic src_toggle;
-  logic [REVERT_DELAY-1:0] reset_age;
-  logic [SYNC_STAGES-1:0] seen_src;
   logic dst_toggle;
   logic dst_seen;
-  logic [SYNC_STAGES:0] dst_armed;
 
-  // source toggle
-  // a source reset returns the toggle to the level the destination has seen, but only after six
-  // cycles, the round trip when the destination clock is not the slower one, so neither a reset
-  // alone nor a pulse still in flight gives an extra pulse
+  // The toggle has no reset. Its level carries no meaning, and the destination follows it
+  // through every reset of either side, so a reset alone never reads as an event. A source
+  // reset only holds off new events.
   always_ff @(posedge src_clk) begin
-    if (src_rst) begin
-      reset_age <= {reset_age[REVERT_DELAY-2:0], 1'b1};
-      if (reset_age[REVERT_DELAY-1]) begin
-        src_toggle <= seen_src[SYNC_STAGES-1];
-      end
-    end else begin
-      reset_age <= '0;
-      if (src_pulse) begin
-        src_toggle <= ~src_toggle;
-      end
+    if (src_pulse && !src_rst) begin
+      src_toggle <= ~src_toggle;
     end
   end
 
-  // no reset: must keep following the destination while the source is held in reset
-  always_ff @(posedge src_clk) begin
-    seen_src <= {seen_src[SYNC_STAGES-2:0], dst_seen};
-  end
-
+  // The synchronizer and the edge detect are not reset, so they follow the toggle through a
+  // destination reset and an event sent in its last cycles or just after it is not taken for
+  // the toggle level. The reset only masks the output.
   wtn_sync #(
       .WIDTH (1),
       .STAGES(SYNC_STAGES)
   ) u_sync (
       .clk(dst_clk),
-      .rst(dst_rst),
+      .rst(1'b0),
       .d  (src_toggle),
       .q  (dst_toggle)
   );
 
-  // destination edge detect
-  // after a destination reset the toggle level is taken over until the synchronizer has filled,
-  // so the reset alone never reads as a pulse
   always_ff @(posedge dst_clk) begin
-    if (dst_rst) begin
-      dst_seen  <= 1'b0;
-      dst_armed <= '0;
-    end else begin
-      dst_seen  <= dst_toggle;
-      dst_armed <= {dst_armed[SYNC_STAGES-1:0], 1'b1};
-    end
+    dst_seen <= dst_toggle;
   end
 
-  assign dst_pulse = dst_armed[SYNC_STAGES] & (dst_toggle ^ dst_seen);
+  assign dst_pulse = ~dst_rst & (dst_toggle ^ dst_seen);
 
 endmodule

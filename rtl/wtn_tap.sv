@@ -18,7 +18,6 @@ module wtn_tap
 
     // system domain state, already in the tck domain
     input comp_status_t comp_status,
-    input logic         ate_ended,
 
     // register network
     output logic net_select,
@@ -65,10 +64,6 @@ module wtn_tap
   dr_e dr;
   logic bypass;
   logic [COMP_CFG_W-1:0] dr_shift;
-  // verilator lint_off UNUSEDSIGNAL
-  // the update stage of COMP_CFG is specified, but every update sends the shifted word itself
-  comp_cfg_t comp_cfg;
-  // verilator lint_on UNUSEDSIGNAL
   logic update_dropped;
   logic cfg_update;
   logic shift_out;
@@ -167,24 +162,16 @@ module wtn_tap
   assign cfg_valid  = cfg_update;
   assign cfg_word   = comp_cfg_t'(dr_shift);
 
+  // COMP_CFG has no update stage: the handshake holds the word until it is delivered
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      comp_cfg <= '0;
       update_dropped <= 1'b0;
     end else if (state == RESET) begin
-      comp_cfg <= '0;
       update_dropped <= 1'b0;
-    end else begin
-      if (cfg_update && cfg_ready) begin
-        comp_cfg <= cfg_word;
-      end else if (ate_ended) begin
-        comp_cfg.start <= 1'b0;
-      end
-      if (cfg_update && !cfg_ready) begin
-        update_dropped <= 1'b1;
-      end else if (state == CAPTURE_DR && dr == DR_COMP_CFG) begin
-        update_dropped <= 1'b0;
-      end
+    end else if (cfg_update && !cfg_ready) begin
+      update_dropped <= 1'b1;
+    end else if (state == CAPTURE_DR && dr == DR_COMP_CFG) begin
+      update_dropped <= 1'b0;
     end
   end
 

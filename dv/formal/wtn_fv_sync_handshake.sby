@@ -2,6 +2,7 @@
 async_reset
 sync_reset
 short_reset_slow_dst
+async_reset_slow_dst
 
 [options]
 mode prove
@@ -14,6 +15,7 @@ abc pdr
 async_reset: read_slang -G SRC_ASYNC_RESET=1 -G SRC_MAX_PHASE=7 -G DST_MAX_PHASE=1 -G SRC_RESET_EDGES=1 -G LATENCY=100 wtn_sync.sv wtn_sync_handshake.sv wtn_fv_sync_handshake.sv --top wtn_fv_sync_handshake
 sync_reset: read_slang -G SRC_ASYNC_RESET=0 -G SRC_MAX_PHASE=1 -G DST_MAX_PHASE=4 -G SRC_RESET_EDGES=4 -G LATENCY=100 wtn_sync.sv wtn_sync_handshake.sv wtn_fv_sync_handshake.sv --top wtn_fv_sync_handshake
 short_reset_slow_dst: read_slang -G SRC_ASYNC_RESET=0 -G SRC_MAX_PHASE=1 -G DST_MAX_PHASE=4 -G SRC_RESET_EDGES=1 -G LATENCY=100 wtn_sync.sv wtn_sync_handshake.sv wtn_fv_sync_handshake.sv --top wtn_fv_sync_handshake
+async_reset_slow_dst: read_slang -G SRC_ASYNC_RESET=1 -G SRC_MAX_PHASE=1 -G DST_MAX_PHASE=4 -G SRC_RESET_EDGES=1 -G LATENCY=100 wtn_sync.sv wtn_sync_handshake.sv wtn_fv_sync_handshake.sv --top wtn_fv_sync_handshake
 prep -top wtn_fv_sync_handshake
 formalff -clk2ff w:gclk %co:+[CLK] c:* %i
 select -assert-none w:gclk %co:+[CLK] c:* %i

@@ -6,7 +6,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang wtn_pkg.sv wtn_tap.sv wtn_fv_tap.sv --top wtn_fv_tap
+read_slang wtn_pkg.sv wtn_tb_jtag_pkg.sv wtn_tap.sv wtn_fv_tap.sv --top wtn_fv_tap
 prep -top wtn_fv_tap
 formalff -clk2ff w:gclk %co:+[CLK] c:* %i
 select -assert-none w:gclk %co:+[CLK] c:* %i
@@ -14,4 +14,5 @@ select -assert-none w:gclk %co:+[CLK] c:* %i
 [files]
 ../../rtl/wtn_pkg.sv
 ../../rtl/wtn_tap.sv
+../tb/wtn_tb_jtag_pkg.sv
 wtn_fv_tap.sv

@@ -1,5 +1,6 @@
 module wtn_fv_tap
   import wtn_pkg::*;
+  import wtn_tb_jtag_pkg::*;
 (
     input logic         gclk,
     input logic         tck,
@@ -8,29 +9,8 @@ module wtn_fv_tap
     input logic         tdi,
     input logic         cfg_ready,
     input comp_status_t comp_status,
-    input logic         ate_ended,
     input logic         net_tdo
 );
-
-  // 1149.1 controller states, in the standard's order
-  typedef enum logic [3:0] {
-    TEST_LOGIC_RESET,
-    RUN_TEST_IDLE,
-    SELECT_DR_SCAN,
-    CAPTURE_DR,
-    SHIFT_DR,
-    EXIT1_DR,
-    PAUSE_DR,
-    EXIT2_DR,
-    UPDATE_DR,
-    SELECT_IR_SCAN,
-    CAPTURE_IR,
-    SHIFT_IR,
-    EXIT1_IR,
-    PAUSE_IR,
-    EXIT2_IR,
-    UPDATE_IR
-  } tap_state_e;
 
   logic             tdo;
   logic             tdo_en;
@@ -60,7 +40,6 @@ module wtn_fv_tap
       .cfg_word   (cfg_word),
       .cfg_ready  (cfg_ready),
       .comp_status(comp_status),
-      .ate_ended  (ate_ended),
       .net_select (net_select),
       .net_capture(net_capture),
       .net_shift  (net_shift),
@@ -71,49 +50,31 @@ module wtn_fv_tap
   // reference controller
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      reference <= TEST_LOGIC_RESET;
+      reference <= TLR;
     end else begin
-      unique case (reference)
-        TEST_LOGIC_RESET: reference <= tms ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
-        RUN_TEST_IDLE: reference <= tms ? SELECT_DR_SCAN : RUN_TEST_IDLE;
-        SELECT_DR_SCAN: reference <= tms ? SELECT_IR_SCAN : CAPTURE_DR;
-        CAPTURE_DR: reference <= tms ? EXIT1_DR : SHIFT_DR;
-        SHIFT_DR: reference <= tms ? EXIT1_DR : SHIFT_DR;
-        EXIT1_DR: reference <= tms ? UPDATE_DR : PAUSE_DR;
-        PAUSE_DR: reference <= tms ? EXIT2_DR : PAUSE_DR;
-        EXIT2_DR: reference <= tms ? UPDATE_DR : SHIFT_DR;
-        UPDATE_DR: reference <= tms ? SELECT_DR_SCAN : RUN_TEST_IDLE;
-        SELECT_IR_SCAN: reference <= tms ? TEST_LOGIC_RESET : CAPTURE_IR;
-        CAPTURE_IR: reference <= tms ? EXIT1_IR : SHIFT_IR;
-        SHIFT_IR: reference <= tms ? EXIT1_IR : SHIFT_IR;
-        EXIT1_IR: reference <= tms ? UPDATE_IR : PAUSE_IR;
-        PAUSE_IR: reference <= tms ? EXIT2_IR : PAUSE_IR;
-        EXIT2_IR: reference <= tms ? UPDATE_IR : SHIFT_IR;
-        UPDATE_IR: reference <= tms ? SELECT_DR_SCAN : RUN_TEST_IDLE;
-        default: reference <= TEST_LOGIC_RESET;
-      endcase
+      reference <= next_state(reference, tms);
     end
   end
 
   // design state code of each reference state
   always_comb begin
     unique case (reference)
-      TEST_LOGIC_RESET: reference_code = 4'hF;
-      RUN_TEST_IDLE: reference_code = 4'hC;
-      SELECT_DR_SCAN: reference_code = 4'h7;
-      CAPTURE_DR: reference_code = 4'h6;
+      TLR: reference_code = 4'hF;
+      RTI: reference_code = 4'hC;
+      SEL_DR: reference_code = 4'h7;
+      CAP_DR: reference_code = 4'h6;
       SHIFT_DR: reference_code = 4'h2;
       EXIT1_DR: reference_code = 4'h1;
       PAUSE_DR: reference_code = 4'h3;
       EXIT2_DR: reference_code = 4'h0;
-      UPDATE_DR: reference_code = 4'h5;
-      SELECT_IR_SCAN: reference_code = 4'h4;
-      CAPTURE_IR: reference_code = 4'hE;
+      UPD_DR: reference_code = 4'h5;
+      SEL_IR: reference_code = 4'h4;
+      CAP_IR: reference_code = 4'hE;
       SHIFT_IR: reference_code = 4'hA;
       EXIT1_IR: reference_code = 4'h9;
       PAUSE_IR: reference_code = 4'hB;
       EXIT2_IR: reference_code = 4'h8;
-      UPDATE_IR: reference_code = 4'hD;
+      UPD_IR: reference_code = 4'hD;
       default: reference_code = 4'hF;
     endcase
   end
@@ -141,11 +102,11 @@ module wtn_fv_tap
   always_comb begin
     if (started) begin
       a_state_table : assert (state_code == reference_code);
-      a_tap_reset : assert (tap_reset == (reference == TEST_LOGIC_RESET));
+      a_tap_reset : assert (tap_reset == (reference == TLR));
       a_tdo_en_shift : assert (tck || tdo_en == reference_shifting);
       a_net_strobes :
-      assert (net_capture == (reference == CAPTURE_DR) && net_shift == (reference == SHIFT_DR)
-          && net_update == (reference == UPDATE_DR));
+      assert (net_capture == (reference == CAP_DR) && net_shift == (reference == SHIFT_DR)
+          && net_update == (reference == UPD_DR));
     end
     if (!trst_n) begin
       a_trst_forces_reset : assert (state_code == 4'hF && tap_reset && !tdo_en);

@@ -2,6 +2,7 @@
 +incdir+dv/tb
 +incdir+dv/tests/top
 dv/tb/wtn_tb_pkg.sv
+dv/tb/wtn_tb_jtag_pkg.sv
 dv/tb/wtn_tb_apb_master.sv
 dv/tb/wtn_tb_otp.sv
 dv/tb/wtn_tb_qch_device.sv

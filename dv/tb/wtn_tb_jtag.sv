@@ -1,5 +1,6 @@
 module wtn_tb_jtag
   import wtn_tb_pkg::*;
+  import wtn_tb_jtag_pkg::*;
 (
     output logic tck,
     input  logic trst_n,
@@ -8,25 +9,6 @@ module wtn_tb_jtag
     input  logic tdo,
     input  logic tdo_en
 );
-
-  typedef enum int {
-    TLR,
-    RTI,
-    SEL_DR,
-    CAP_DR,
-    SHIFT_DR,
-    EXIT1_DR,
-    PAUSE_DR,
-    EXIT2_DR,
-    UPD_DR,
-    SEL_IR,
-    CAP_IR,
-    SHIFT_IR,
-    EXIT1_IR,
-    PAUSE_IR,
-    EXIT2_IR,
-    UPD_IR
-  } tap_state_e;
 
   // tck runs while running is set and parks low otherwise
   bit running = 1'b1;
@@ -64,27 +46,6 @@ module wtn_tb_jtag
       tck = 1'b0;
     end
   end
-
-  function automatic tap_state_e next_state(tap_state_e current, logic mode);
-    case (current)
-      TLR: return mode ? TLR : RTI;
-      RTI: return mode ? SEL_DR : RTI;
-      SEL_DR: return mode ? SEL_IR : CAP_DR;
-      CAP_DR: return mode ? EXIT1_DR : SHIFT_DR;
-      SHIFT_DR: return mode ? EXIT1_DR : SHIFT_DR;
-      EXIT1_DR: return mode ? UPD_DR : PAUSE_DR;
-      PAUSE_DR: return mode ? EXIT2_DR : PAUSE_DR;
-      EXIT2_DR: return mode ? UPD_DR : SHIFT_DR;
-      UPD_DR: return mode ? SEL_DR : RTI;
-      SEL_IR: return mode ? TLR : CAP_IR;
-      CAP_IR: return mode ? EXIT1_IR : SHIFT_IR;
-      SHIFT_IR: return mode ? EXIT1_IR : SHIFT_IR;
-      EXIT1_IR: return mode ? UPD_IR : PAUSE_IR;
-      PAUSE_IR: return mode ? EXIT2_IR : PAUSE_IR;
-      EXIT2_IR: return mode ? UPD_IR : SHIFT_IR;
-      default: return mode ? SEL_DR : RTI;
-    endcase
-  endfunction
 
   // state tracking and the tdo_en rule at every rising edge
   always @(posedge tck or negedge trst_n) begin

@@ -34,7 +34,7 @@ case $unit in
     ;;
   tap)
     checkers=(wtn_tap_chk wtn_sync_chk wtn_acc_chk wtn_net_chk)
-    bench=(dv/unit/tap/tap_tb.sv)
+    bench=(dv/tb/wtn_tb_jtag_pkg.sv dv/unit/tap/tap_tb.sv)
     # the network tests make one c++ file that takes minutes at -Os
     cflags=(-CFLAGS -O0)
     ;;

@@ -10,11 +10,8 @@ module wtn_tap_chk
     input logic                 tdo_en,
     input logic                 tap_reset,
     input logic                 cfg_valid,
-    input comp_cfg_t            cfg_word,
     input logic                 cfg_ready,
-    input comp_cfg_t            comp_cfg,
     input logic                 update_dropped,
-    input logic                 ate_ended,
     input logic                 net_select,
     input logic                 net_update
 );
@@ -80,7 +77,7 @@ module wtn_tap_chk
   // trst_n
   a_trst_clears :
   assert property (@(posedge tck) trst_seen |-> state == RESET && tap_reset && !tdo_en
-      && ir == IR_IDCODE && comp_cfg == '0 && !cfg_valid);
+      && ir == IR_IDCODE && !update_dropped && !cfg_valid);
 
   // state machine
   a_state_known :
@@ -120,19 +117,12 @@ module wtn_tap_chk
 
   a_update_taken :
   assert property (@(posedge tck) disable iff (trst_seen)
-      cfg_valid && cfg_ready |=> comp_cfg == $past(
-      cfg_word
+      cfg_valid && cfg_ready |=> $stable(
+      update_dropped
   ));
 
   a_update_dropped :
-  assert property (@(posedge tck) disable iff (trst_seen)
-      cfg_valid && !cfg_ready |=> update_dropped && comp_cfg[COMP_CFG_W-1:1] == $past(
-      comp_cfg[COMP_CFG_W-1:1]
-  ));
-
-  a_ended_clears_start :
-  assert property (@(posedge tck) disable iff (trst_seen)
-      ate_ended && !(cfg_valid && cfg_ready) |=> !comp_cfg.start);
+  assert property (@(posedge tck) disable iff (trst_seen) cfg_valid && !cfg_ready |=> update_dropped);
 
   // register network
   a_net_select :
@@ -144,7 +134,7 @@ module wtn_tap_chk
 
   a_tlr_clears :
   assert property (@(posedge tck) disable iff (trst_seen)
-      state == RESET |=> comp_cfg == '0 && !update_dropped);
+      state == RESET |=> !update_dropped);
 
 endmodule
 
@@ -158,11 +148,8 @@ bind wtn_tap wtn_tap_chk u_tap_chk (
     .tdo_en        (tdo_en),
     .tap_reset     (tap_reset),
     .cfg_valid     (cfg_valid),
-    .cfg_word      (cfg_word),
     .cfg_ready     (cfg_ready),
-    .comp_cfg      (comp_cfg),
     .update_dropped(update_dropped),
-    .ate_ended     (ate_ended),
     .net_select    (net_select),
     .net_update    (net_update)
 );

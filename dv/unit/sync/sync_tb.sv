@@ -434,11 +434,129 @@ module sync_lane #(
         "dst_reset": test_dst_reset(1'b1, 1'b0);
         "dst_reset_no_loss": test_dst_reset(1'b0, 1'b0);
         "dst_reset_in_flight": test_dst_reset(1'b0, 1'b1);
+        "pulse_after_reset": $display("[%s] takes no part in this test", name);
         default: error($sformatf("unknown test %s", test_name));
       endcase
     end
     $display("[%s] accepted %0d, delivered %0d, dropped %0d", name, accepted_count,
              delivered_count, dropped_count);
+    done = 1'b1;
+  end
+
+endmodule
+
+module sync_pulse_lane #(
+    parameter int unsigned DST_PERIOD = 31250,
+    parameter int unsigned LANE = 0
+) (
+    input logic src_clk
+);
+
+  localparam int unsigned EVENTS = 400;
+
+  logic dst_clk = 1'b0;
+  logic src_rst = 1'b1;
+  logic dst_rst = 1'b1;
+  logic src_pulse = 1'b0;
+  logic dst_pulse;
+
+  wtn_sync_pulse u_dut (
+      .src_clk  (src_clk),
+      .src_rst  (src_rst),
+      .src_pulse(src_pulse),
+      .dst_clk  (dst_clk),
+      .dst_rst  (dst_rst),
+      .dst_pulse(dst_pulse)
+  );
+
+  string name;
+  bit done = 1'b0;
+  int unsigned errors = 0;
+  int unsigned received = 0;
+
+  always_ff @(posedge dst_clk) if (dst_pulse && !dst_rst) received <= received + 1;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40) $display("[%s] error: %s", name, text);
+  endtask
+
+  task automatic src_step();
+    @(posedge src_clk);
+    #1;
+  endtask
+
+  task automatic dst_step();
+    @(posedge dst_clk);
+    #1;
+  endtask
+
+  // one event from the source, then enough time for it to arrive
+  task automatic send_and_check(input string after);
+    int unsigned earlier;
+    earlier = received;
+    src_pulse = 1'b1;
+    src_step();
+    src_pulse = 1'b0;
+    repeat (6) dst_step();
+    if (received != earlier + 1)
+      error($sformatf("event sent in the first cycle after %s gave %0d pulses", after,
+                      received - earlier));
+  endtask
+
+  // events in the first destination cycle after a destination reset and in the first source
+  // cycle after a source reset, each reset 1 to 8 edges long
+  task automatic test_pulse_after_reset();
+    repeat (8) src_step();
+    src_rst = 1'b0;
+    repeat (8) dst_step();
+    dst_rst = 1'b0;
+    repeat (4) dst_step();
+    repeat (EVENTS) begin
+      int unsigned earlier;
+      if ($urandom_range(1)) begin
+        dst_rst = 1'b1;
+        repeat ($urandom_range(1, 8)) dst_step();
+        earlier = received;
+        dst_rst = 1'b0;
+        // first destination cycle after the reset, at any source edge in it
+        #($urandom_range(0, DST_PERIOD - 2));
+        send_and_check("a destination reset");
+      end else begin
+        src_step();
+        src_rst = 1'b1;
+        repeat ($urandom_range(1, 8)) src_step();
+        src_rst = 1'b0;
+        send_and_check("a source reset");
+      end
+      // a reset alone gives no pulse
+      earlier = received;
+      repeat (4) dst_step();
+      if (received != earlier) error("pulse with no event");
+    end
+    $display("[%s] %0d events after resets, %0d pulses", name, EVENTS, received);
+  endtask
+
+  initial begin
+    string test_name;
+    int unsigned seed;
+    int unsigned period;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed * 2 + LANE + 7));
+    period = DST_PERIOD + $urandom_range(DST_PERIOD / 200);
+    name = $sformatf("pulse to a %0d ps clock", period);
+    fork
+      begin
+        #($urandom_range(1, period - 1));
+        forever begin
+          dst_clk = 1'b1;
+          #(period / 2) dst_clk = 1'b0;
+          #(period - period / 2);
+        end
+      end
+    join_none
+    if (test_name == "pulse_after_reset") test_pulse_after_reset();
     done = 1'b1;
   end
 
@@ -470,14 +588,29 @@ module sync_tb;
       .dst_clk(dst_clk)
   );
 
+  // clk_sys to clk_tst at 24 MHz and to tck, the destinations of the pulse synchronizer
+  sync_pulse_lane #(
+      .DST_PERIOD(41667),
+      .LANE(0)
+  ) u_pulse_tst (
+      .src_clk(dst_clk)
+  );
+
+  sync_pulse_lane #(
+      .DST_PERIOD(62500),
+      .LANE(1)
+  ) u_pulse_tck (
+      .src_clk(dst_clk)
+  );
+
   initial begin
     string test_name;
     int unsigned seed;
     int unsigned errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    wait (u_sync_reset.done && u_async_reset.done);
-    errors = u_sync_reset.errors + u_async_reset.errors;
+    wait (u_sync_reset.done && u_async_reset.done && u_pulse_tst.done && u_pulse_tck.done);
+    errors = u_sync_reset.errors + u_async_reset.errors + u_pulse_tst.errors + u_pulse_tck.errors;
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;

@@ -2,6 +2,7 @@
 
 module tap_tb;
   import wtn_pkg::*;
+  import wtn_tb_jtag_pkg::*;
 
   localparam int unsigned SYS_HIGH = 7812;
   localparam int unsigned SYS_LOW = 7813;
@@ -29,25 +30,6 @@ module tap_tb;
   localparam logic [11:0] NOP_ADDR = 12'h000;
   localparam logic [3:0] OP_RUN = 4'd1;
   localparam logic [3:0] OP_ABORT = 4'd3;
-
-  typedef enum int {
-    TLR,
-    RTI,
-    SEL_DR,
-    CAP_DR,
-    SHIFT_DR,
-    EXIT1_DR,
-    PAUSE_DR,
-    EXIT2_DR,
-    UPD_DR,
-    SEL_IR,
-    CAP_IR,
-    SHIFT_IR,
-    EXIT1_IR,
-    PAUSE_IR,
-    EXIT2_IR,
-    UPD_IR
-  } tap_state_e;
 
   logic clk_sys = 1'b0;
   logic rst = 1'b1;
@@ -450,27 +432,6 @@ module tap_tb;
   // tap model of the bench
   tap_state_e state = TLR;
 
-  function automatic tap_state_e next_state(tap_state_e current, logic mode);
-    case (current)
-      TLR: return mode ? TLR : RTI;
-      RTI: return mode ? SEL_DR : RTI;
-      SEL_DR: return mode ? SEL_IR : CAP_DR;
-      CAP_DR: return mode ? EXIT1_DR : SHIFT_DR;
-      SHIFT_DR: return mode ? EXIT1_DR : SHIFT_DR;
-      EXIT1_DR: return mode ? UPD_DR : PAUSE_DR;
-      PAUSE_DR: return mode ? EXIT2_DR : PAUSE_DR;
-      EXIT2_DR: return mode ? UPD_DR : SHIFT_DR;
-      UPD_DR: return mode ? SEL_DR : RTI;
-      SEL_IR: return mode ? TLR : CAP_IR;
-      CAP_IR: return mode ? EXIT1_IR : SHIFT_IR;
-      SHIFT_IR: return mode ? EXIT1_IR : SHIFT_IR;
-      EXIT1_IR: return mode ? UPD_IR : PAUSE_IR;
-      PAUSE_IR: return mode ? EXIT2_IR : PAUSE_IR;
-      EXIT2_IR: return mode ? UPD_IR : SHIFT_IR;
-      default: return mode ? SEL_DR : RTI;
-    endcase
-  endfunction
-
   // tdo_en is high exactly in Shift-IR and Shift-DR and changes only on the falling edge
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -784,29 +745,52 @@ module tap_tb;
     delivered.delete();
   endtask
 
-  task automatic test_ended_clears_start();
-    logic [35:0] word;
-    logic [35:0] captured;
+  // trst_n pulses shorter than a clk_sys period, with tck running and parked: every one resets
+  // the tap and reaches the system domain as jtag_reset
+  bit jtag_reset_seen = 1'b0;
+
+  always @(posedge clk_sys) if (ctrl.jtag_reset === 1'b1) jtag_reset_seen = 1'b1;
+
+  task automatic test_trst_pulse();
+    int unsigned widths[3];
+    int unsigned seen;
+    int unsigned pulses;
+    widths = '{1000, 5000, SYS_HIGH};
     start_up();
-    instruction(CODE_COMP_MODE);
-    repeat (10) begin
-      word = random_cfg() | 36'h1;
-      comp_scan(word, captured);
-      tck_wait(2);
-      if (u_dut.u_tap.comp_cfg !== comp_cfg_t'(word))
-        error($sformatf("COMP_CFG %h after update of %h", u_dut.u_tap.comp_cfg, word));
-      sys_wait($urandom_range(1, 100));
-      @(posedge clk_sys);
-      #1 ate_ended = 1'b1;
-      @(posedge clk_sys);
-      #1 ate_ended = 1'b0;
-      tck_wait(5);
-      if (u_dut.u_tap.comp_cfg !== (comp_cfg_t'(word) & ~36'h1))
-        error($sformatf("COMP_CFG %h after the ended event, expected %h", u_dut.u_tap.comp_cfg,
-                        word & ~36'h1));
-      sys_wait(20);
+    seen = 0;
+    pulses = 0;
+    for (int parked = 0; parked < 2; parked++) begin
+      foreach (widths[w]) begin
+        repeat (20) begin
+          instruction(CODE_COMP_MODE);
+          idle(2);
+          if (parked) begin
+            tck_running = 1'b0;
+            @(negedge clk_sys);
+          end
+          sys_wait(8);
+          if (ctrl.jtag_reset !== 1'b0) error("jtag_reset high before the pulse");
+          jtag_reset_seen = 1'b0;
+          #($urandom_range(1, SYS_HIGH + SYS_LOW));
+          trst_n = 1'b0;
+          #(widths[w]);
+          trst_n = 1'b1;
+          pulses++;
+          if (u_dut.u_tap.state !== 4'hF) error("tap not in Test-Logic-Reset after a trst_n pulse");
+          sys_wait(6);
+          if (jtag_reset_seen) seen++;
+          else error($sformatf("trst_n pulse of %0d ps with tck %s not seen in clk_sys", widths[w],
+                               parked ? "parked" : "running"));
+          if (parked) tck_running = 1'b1;
+          tms = 1'b0;
+          idle(4);
+          sys_wait(8);
+          if (ctrl.jtag_reset !== 1'b0) error("jtag_reset not released after the tap left reset");
+        end
+      end
     end
-    sys_wait(40);
+    $display("%0d of %0d trst_n pulses of 1000, 5000 and %0d ps seen by the system domain", seen,
+             pulses, SYS_HIGH);
     delivered.delete();
   endtask
 
@@ -825,7 +809,7 @@ module tap_tb;
     tck_wait(2);
     sys_wait(3);
     if (ctrl.jtag_reset !== 1'b1) error("jtag_reset low in Test-Logic-Reset");
-    if (u_dut.u_tap.comp_cfg !== '0) error("COMP_CFG not cleared by Test-Logic-Reset");
+    if (u_dut.u_tap.update_dropped !== 1'b0) error("drop flag not cleared by Test-Logic-Reset");
     cycle(1'b0);
     tck_wait(1);
     sys_wait(3);
@@ -844,7 +828,7 @@ module tap_tb;
     #1;
     if (tdo_en !== 1'b0) error("tdo_en high with trst_n low");
     if (u_dut.u_tap.state !== 4'hF) error("tap not in Test-Logic-Reset with trst_n low");
-    if (u_dut.u_tap.comp_cfg !== '0) error("COMP_CFG not cleared by trst_n");
+    if (u_dut.u_tap.update_dropped !== 1'b0) error("drop flag not cleared by trst_n");
     if (u_dut.u_tap.ir !== 4'h1) error("IDCODE not selected by trst_n");
     if (u_dut.u_cfg_handshake.request !== 1'b0) error("request flop set with trst_n low");
     if (u_dut.u_net.open !== '0) error("SIB open with trst_n low");
@@ -1534,7 +1518,7 @@ module tap_tb;
       "comp_update": test_comp_update();
       "status_capture": test_status_capture();
       "status_after_reset": test_status_after_reset();
-      "ended_clears_start": test_ended_clears_start();
+      "trst_pulse": test_trst_pulse();
       "tlr": test_tlr();
       "trst_static": test_trst_static();
       "trst_transfer": test_trst_transfer();
