@@ -508,6 +508,7 @@ module wtn_seq
       if ((state == SEQ_QUIESCE) && (qch.enter || qch.finish)) begin
         cycles <= COUNT_W'(SYNC_STAGES);
       end
+      if ((state == SEQ_QUIESCE) && qch.finish) done <= 1'b1;
       if (fetch_failed && !abort_request) begin
         if (err_free) err <= '{slice: next_slice, code: ERR_OTP};
       end
