@@ -13,11 +13,18 @@ proofs=(
   wtn_fv_sync_handshake:async_reset
   wtn_fv_sync_handshake:sync_reset
   wtn_fv_sync_handshake:short_reset_slow_dst
+  wtn_fv_sync_handshake:async_reset_slow_dst
   wtn_fv_clk_mux:fast
   wtn_fv_clk_mux:slow
   wtn_fv_clk_mux:tester_reset_slow
   wtn_fv_sync_pulse:
   wtn_fv_tap:
+  wtn_fv_occ:train
+  wtn_fv_occ:switch
+  wtn_fv_occ:switch_tester_reset
+  wtn_fv_qch:prove
+  wtn_fv_seq_abort:bmc
+  wtn_fv_mask:
 )
 if [[ $# -gt 0 ]]; then
   proofs=("$@")
@@ -28,7 +35,7 @@ run_one() {
   local task=${1#*:}
   local name=${file}${task:+_$task}
   rm -rf "$2/$name"
-  timeout 600 sby -f "$file.sby" $task -d "$2/$name" >"$2/$name.log" 2>&1
+  timeout 1200 sby -f "$file.sby" $task -d "$2/$name" >"$2/$name.log" 2>&1
   local status
   status=$(grep -o 'DONE ([A-Z]*' "$2/$name.log" | tail -1 | cut -d'(' -f2)
   echo "$name ${status:-TIMEOUT}"

@@ -14,4 +14,8 @@ wtn_sync_chk.sv
 wtn_sync_pulse_chk.sv
 wtn_tap_chk.sv
 wtn_xctl_chk.sv
+wtn_occ_inv_chk.sv
+wtn_qch_inv_chk.sv
+wtn_seq_inv_chk.sv
+wtn_mask_inv_chk.sv
 wtn_cover.sv

@@ -1,0 +1,92 @@
+module wtn_fv_mask
+  import wtn_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst,
+    input logic [NUM_CHAINS-1:0] so_a,
+    input logic [NUM_CHAINS-1:0] so_b,
+    input logic                  mask_load,
+    input logic [NUM_CHAINS-1:0] mask,
+    input logic                  load,
+    input logic                  unload,
+    input logic                  interval_last,
+    input logic                  slice_last,
+    input logic [LFSR_WIDTH-1:0] golden
+);
+
+  wtn_ctrl_if ctrl_if ();
+  wtn_xctl_if xctl_if ();
+  wtn_mask_if mask_if ();
+
+  logic started;
+  logic [NUM_CHAINS-1:0] chain_mask;
+
+  // the enter and release strobes of xctl are left undriven and set free by the script
+  assign xctl_if.mask_load = mask_load;
+  assign xctl_if.mask = mask;
+
+  wtn_xctl u_xctl (
+      .clk           (clk),
+      .rst           (rst),
+      .ctrl          (ctrl_if.cfg_rd),
+      .xctl          (xctl_if.xctl),
+      .mask          (mask_if.xctl),
+      .dom_test_mode (),
+      .dom_iso_en    (),
+      .dom_hold_en   (),
+      .dom_mem_bypass()
+  );
+
+  // two signature paths that see the same strobes and mask
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    wtn_misr_if misr_if ();
+    wtn_ctrl_if misr_ctrl ();
+
+    assign misr_if.load = load;
+    assign misr_if.golden = golden;
+    assign misr_if.unload = unload;
+    assign misr_if.pattern_last = 1'b0;
+    assign misr_if.interval_last = interval_last;
+    assign misr_if.slice_last = slice_last;
+    assign misr_if.interval_compare = 1'b1;
+    assign misr_if.interval_sig = golden;
+    assign misr_if.interval_unload = 1'b0;
+
+    wtn_misr u_misr (
+        .clk    (clk),
+        .rst    (rst),
+        .dom_so (side == 0 ? so_a : so_b),
+        .misr_if(misr_if.misr),
+        .mask_if(mask_if.misr),
+        .ctrl_if(misr_ctrl.misr)
+    );
+  end
+
+  assign chain_mask = mask_if.chain_mask;
+
+  initial started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // the two sides differ only on the chains that the current mask excludes
+  always_comb begin
+    if (!started) begin
+      assume (rst);
+    end
+    assume (((so_a ^ so_b) & ~chain_mask) == '0);
+  end
+
+  always_comb begin
+    if (started && !rst) begin
+      a_compactor_equal : assert (g_side[0].u_misr.compacted == g_side[1].u_misr.compacted);
+      a_capture_equal : assert (g_side[0].misr_if.capture_data == g_side[1].misr_if.capture_data);
+      a_signature_equal : assert (g_side[0].misr_if.signature == g_side[1].misr_if.signature);
+      a_fail_equal :
+      assert (g_side[0].misr_if.final_fail == g_side[1].misr_if.final_fail &&
+          g_side[0].misr_if.interval_fail == g_side[1].misr_if.interval_fail);
+    end
+  end
+
+endmodule

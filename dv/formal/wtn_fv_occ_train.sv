@@ -1,0 +1,142 @@
+module wtn_fv_occ_train
+  import wtn_pkg::*;
+#(
+    parameter int unsigned RESET_EDGES = 4
+) (
+    input logic         clk_sys,
+    input logic         rst,
+    input logic         func,
+    input logic         shift,
+    input logic         capture,
+    input logic         stop,
+    input cfg_capture_t capture_cfg
+);
+
+  localparam int unsigned TRAIN_W = 5;
+  localparam int unsigned EDGES_W = $clog2(RESET_EDGES + 1);
+
+  typedef logic [TRAIN_W-1:0] train_t;
+
+  wtn_occ_if occ_if ();
+  wtn_ctrl_if ctrl_if ();
+
+  // with the stand-in gates, dom_clk holds the enables that the next clk_sys edge pulses
+  logic [NUM_GROUPS-1:0] pulse;
+
+  logic [EDGES_W-1:0] reset_edges;
+  logic started;
+  cfg_capture_t capture_cfg_last;
+  logic other_sampled;
+
+  logic train_active;
+  train_t train_cycle;
+  train_t train_length;
+  train_t [NUM_GROUPS-1:0] group_first;
+  train_t [NUM_GROUPS-1:0] group_end;
+  logic [NUM_GROUPS-1:0] expected;
+
+  assign occ_if.func = func;
+  assign occ_if.shift = shift;
+  assign occ_if.capture = capture;
+  assign occ_if.stop = stop;
+  assign occ_if.ate_sel_tst = 1'b0;
+  assign occ_if.tst_shift = 1'b0;
+  assign ctrl_if.cfg.capture = capture_cfg;
+
+  wtn_occ u_dut (
+      .clk_sys  (clk_sys),
+      .rst      (rst),
+      .clk_tst  (1'b0),
+      .rst_tst_n(1'b1),
+      .occ_if   (occ_if.occ),
+      .ctrl_if  (ctrl_if.cfg_rd),
+      .dom_clk  (pulse)
+  );
+
+  initial begin
+    reset_edges   = '0;
+    train_active  = 1'b0;
+    train_cycle   = '0;
+    other_sampled = 1'b1;
+  end
+
+  always_ff @(posedge clk_sys) begin
+    if (!started) reset_edges <= reset_edges + 1'b1;
+    capture_cfg_last <= capture_cfg;
+  end
+
+  assign started = reset_edges == EDGES_W'(RESET_EDGES);
+
+  // the sequencer's contract: a capture with no train running, no shift or functional clock
+  // during a train, and a valid capture configuration that does not change
+  always_comb begin
+    if (!started) begin
+      assume (rst);
+    end
+    if (reset_edges != '0) begin
+      assume (capture_cfg == capture_cfg_last);
+    end
+    assume (capture_cfg.group_mask != '1);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      assume (capture_cfg.pulses[g] >= 1 && capture_cfg.pulses[g] <= MAX_PULSES);
+    end
+    if (capture) begin
+      assume (!occ_if.train_busy && !shift && !func);
+    end
+    if (train_active) begin
+      assume (!shift && !func);
+    end
+  end
+
+  // reference schedule from CFG_CAPTURE
+  always_comb begin
+    train_t offset;
+    offset = '0;
+    train_length = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!capture_cfg.group_mask[g]) begin
+        if (capture_cfg.stagger) begin
+          train_length = train_length + TRAIN_W'(capture_cfg.pulses[g]);
+        end else if (TRAIN_W'(capture_cfg.pulses[g]) > train_length) begin
+          train_length = TRAIN_W'(capture_cfg.pulses[g]);
+        end
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (capture_cfg.stagger) begin
+        group_first[g] = offset;
+        group_end[g]   = offset + TRAIN_W'(capture_cfg.pulses[g]);
+        if (!capture_cfg.group_mask[g]) offset = offset + TRAIN_W'(capture_cfg.pulses[g]);
+      end else begin
+        group_first[g] = train_length - TRAIN_W'(capture_cfg.pulses[g]);
+        group_end[g]   = train_length;
+      end
+      expected[g] = train_active && !capture_cfg.group_mask[g] &&
+          train_cycle >= group_first[g] && train_cycle < group_end[g];
+    end
+  end
+
+  // train cycle t pulses at the t+1st edge after the capture strobe; a stop strobe ends it,
+  // and a reset, a shift or the functional clock may pulse at the next edge
+  always_ff @(posedge clk_sys) begin
+    other_sampled <= rst || func || (shift && !stop);
+    if (rst || stop) begin
+      train_active <= 1'b0;
+    end else if (train_active) begin
+      train_cycle <= train_cycle + 1'b1;
+      if (train_cycle + 1'b1 == train_length) train_active <= 1'b0;
+    end else if (capture) begin
+      train_active <= 1'b1;
+      train_cycle  <= '0;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check
+    always_comb begin
+      if (started) begin
+        a_train_pulse : assert (pulse[g] == expected[g] || (other_sampled && !train_active));
+      end
+    end
+  end
+
+endmodule

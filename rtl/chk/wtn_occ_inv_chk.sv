@@ -1,0 +1,151 @@
+module wtn_occ_inv_chk
+  import wtn_pkg::*;
+(
+    input logic                          clk_sys,
+    input logic                          rst,
+    input logic                          func,
+    input logic                          shift,
+    input logic                          capture,
+    input logic                          stop,
+    input logic                          on_sys,
+    input cfg_capture_t                  capture_cfg,
+    input logic         [NUM_GROUPS-1:0] dom_clk
+);
+
+  localparam int unsigned TRAIN_W = 5;
+  localparam int unsigned RISE_W = 8;
+
+  typedef logic [TRAIN_W-1:0] train_t;
+
+  // Start values are given here because the benches randomize every flop at time 0, and the
+  // checks must stay off until the first reset.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  realtime sys_rise_time = 0;
+  realtime sys_half = 0;
+  // verilator lint_on PROCASSINIT
+  logic [NUM_GROUPS-1:0] pulse;
+
+  // inputs as the last clk_sys edge sampled them
+  logic rst_sampled;
+  logic func_sampled;
+  logic shift_sampled;
+  logic capture_sampled;
+  logic stop_sampled;
+  logic on_sys_sampled;
+  logic other_sampled;
+
+  logic train_active;
+  train_t train_cycle;
+  train_t train_total;
+  train_t [NUM_GROUPS-1:0] group_first;
+  train_t [NUM_GROUPS-1:0] group_end;
+  logic [NUM_GROUPS-1:0] expected;
+
+  // Pulses are counted on dom_clk itself and read at the falling clk_sys edge, half a period
+  // after the rising edge that carried them, to stay clear of the clock race.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_rise
+    logic [RISE_W-1:0] rises;
+    logic [RISE_W-1:0] rises_seen;
+
+    always_ff @(posedge dom_clk[g]) begin
+      rises <= rises + 1'b1;
+    end
+
+    always_ff @(negedge clk_sys) begin
+      rises_seen <= rises;
+    end
+
+    assign pulse[g] = rises != rises_seen;
+  end
+
+  // reference schedule from CFG_CAPTURE
+  always_comb begin
+    train_t offset;
+    offset = '0;
+    train_total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!capture_cfg.group_mask[g]) begin
+        if (capture_cfg.stagger) begin
+          train_total = train_total + TRAIN_W'(capture_cfg.pulses[g]);
+        end else if (TRAIN_W'(capture_cfg.pulses[g]) > train_total) begin
+          train_total = TRAIN_W'(capture_cfg.pulses[g]);
+        end
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (capture_cfg.stagger) begin
+        group_first[g] = offset;
+        group_end[g]   = offset + TRAIN_W'(capture_cfg.pulses[g]);
+        if (!capture_cfg.group_mask[g]) offset = offset + TRAIN_W'(capture_cfg.pulses[g]);
+      end else begin
+        group_first[g] = train_total - TRAIN_W'(capture_cfg.pulses[g]);
+        group_end[g]   = train_total;
+      end
+      expected[g] = train_active && !capture_cfg.group_mask[g] &&
+          train_cycle >= group_first[g] && train_cycle < group_end[g];
+    end
+  end
+
+  // train model, one step per falling clk_sys edge
+  always_ff @(negedge clk_sys) begin
+    if (rst) reset_seen <= 1'b1;
+    rst_sampled <= rst;
+    func_sampled <= func;
+    shift_sampled <= shift;
+    capture_sampled <= capture;
+    stop_sampled <= stop;
+    on_sys_sampled <= on_sys;
+    other_sampled <= rst_sampled || func_sampled || (shift_sampled && !stop_sampled);
+    if (rst_sampled || stop_sampled) begin
+      train_active <= 1'b0;
+    end else if (train_active) begin
+      train_cycle <= train_cycle + 1'b1;
+      if (train_cycle + 1'b1 == train_total) train_active <= 1'b0;
+    end else if (capture_sampled) begin
+      train_active <= 1'b1;
+      train_cycle  <= '0;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_train
+    a_train_pulse :
+    assert property (@(negedge clk_sys) disable iff (rst_sampled || !reset_seen)
+      on_sys_sampled |-> (pulse[g] == expected[g] || (other_sampled && !train_active)));
+  end
+
+  // level lengths against the measured clk_sys half period
+  always @(posedge clk_sys) begin
+    if (sys_rise_time > 0) sys_half <= ($realtime - sys_rise_time) / 2;
+    sys_rise_time <= $realtime;
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_level
+    // verilator lint_off PROCASSINIT
+    realtime change_time = 0;
+    // verilator lint_on PROCASSINIT
+
+    always @(posedge dom_clk[g] or negedge dom_clk[g]) begin
+      change_time <= $realtime;
+    end
+
+    a_high_length :
+    assert property (@(negedge dom_clk[g]) sys_half == 0 || $realtime - change_time >= sys_half);
+
+    a_low_length :
+    assert property (@(posedge dom_clk[g]) sys_half == 0 || $realtime - change_time >= sys_half);
+  end
+
+endmodule
+
+bind wtn_occ wtn_occ_inv_chk u_occ_inv_chk (
+    .clk_sys(clk_sys),
+    .rst(rst),
+    .func(occ_if.func),
+    .shift(occ_if.shift),
+    .capture(occ_if.capture),
+    .stop(occ_if.stop),
+    .on_sys(occ_if.on_sys),
+    .capture_cfg(ctrl_if.cfg.capture),
+    .dom_clk(dom_clk)
+);
