@@ -89,6 +89,34 @@ DIAG_LONG_CASES="$(case_arg case diag_long) $(case_arg case2 diag_chain_len_1)"
 DIAG_OTP_CASE=$(case_arg case diag_otp)
 DIAG_SMALL_CASE=$(case_arg case diag_small)
 
+# numbered model cases of one test, +<plusarg><n> and +<plusarg>_cases; they
+# are generated side by side first, because each generator loads the netlist
+case_list() {
+  local plusarg=$1
+  local index=0
+  local name
+  shift
+  for name in "$@"; do
+    model_case "$name" >/dev/null &
+    index=$((index + 1))
+    if [[ $((index % JOBS)) == 0 ]]; then
+      wait
+    fi
+  done
+  wait
+  local args="+${plusarg}_cases=$#"
+  index=0
+  for name in "$@"; do
+    args+=" $(case_arg "$plusarg$index" "$name")"
+    index=$((index + 1))
+  done
+  echo "$args"
+}
+CAPTURE_NAMES=$(find dv/tests/cases -name 'capture_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)
+REFUSED_NAMES=$(find dv/tests/cases -name 'refused_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)
+CAPTURE_CASES=$(case_list capture $CAPTURE_NAMES)
+REFUSED_CASES="$(case_list refused $REFUSED_NAMES) $(case_arg capture0 capture_ramp)"
+
 # name, seed and plusargs of every test
 TESTS=(
   "run_slice 1 $SLICE_CASE"
@@ -128,6 +156,17 @@ TESTS=(
   "ate_refused 51"
   "ate_tst_reset 52"
   "ate_jtag_reset 53"
+  "ate_end_abort 54"
+  "ate_end_stop 55"
+  "ate_end_wake 56"
+  "ate_end_tst_reset 67"
+  "ate_end_jtag_reset 68"
+  "ate_watchdog 57"
+  "ate_qactive 58"
+  "ate_trst_short 59"
+  "ate_tst_short 69"
+  "ate_jtag_torn 65"
+  "ate_reset_first 66"
   "diag_defects 24 $DIAG_DEFECT_CASES"
   "diag_keyon 25 $DIAG_KEYON_CASE"
   "diag_no_fail 26 $DIAG_NO_FAIL_CASE"
@@ -141,7 +180,53 @@ TESTS=(
   "net_diag_read 62 $(case_arg case diag_stuck)"
   "net_meet 63"
   "net_trst 64 +tck_static"
+  "capture_trains 70 $CAPTURE_CASES"
+  "capture_refused 71 $REFUSED_CASES"
+  "capture_ate_masked 72"
 )
+
+# constrained-random seeds of dv/model/gen_random_case.py, one test each;
+# RANDOM_SEEDS and RANDOM_ATE_SEEDS set how many, and the argument 'random'
+# selects all of them
+RANDOM_SEEDS=${RANDOM_SEEDS:-20}
+RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-4}
+ARGUMENTS=" $* "
+random_tests() {
+  local kind=$1
+  local count=$2
+  local flag="" file=random.txt plusarg=case
+  local stale=() seed name source
+  if [[ $kind == ate ]]; then
+    flag=--ate
+    file=random_ate.txt
+    plusarg=ate_case
+  fi
+  for ((seed = 1; seed <= count; seed++)); do
+    name=random_${kind}_$seed
+    [[ $ARGUMENTS == "  " || $ARGUMENTS == *" random "* || $ARGUMENTS == *" $name "* ]] || continue
+    for source in dv/model/*.py dv/cut/*.sv; do
+      if [[ ! $CASES/$name/$file -nt $source ]]; then
+        rm -f "$CASES/$name/$file"
+        stale+=("$seed")
+        break
+      fi
+    done
+  done
+  if [[ ${#stale[@]} -gt 0 ]]; then
+    printf '%s\n' "${stale[@]}" | xargs -n 4 -P "$JOBS" python3 dv/model/gen_random_case.py $flag --out "$CASES" \
+      >>"$BUILD/logs/random_cases.log" 2>&1
+  fi
+  for ((seed = 1; seed <= count; seed++)); do
+    name=random_${kind}_$seed
+    if [[ -f $CASES/$name/$file ]]; then
+      TESTS+=("$name $seed +$plusarg=$CASES/$name")
+    else
+      TESTS+=("$name $seed")
+    fi
+  done
+}
+random_tests lbist "$RANDOM_SEEDS"
+random_tests ate "$RANDOM_ATE_SEEDS"
 
 run_one() {
   local name=$1
@@ -173,7 +258,7 @@ fi
 LIST=()
 for entry in "${TESTS[@]}"; do
   read -r name _ <<<"$entry"
-  if [[ ${#SELECTED[@]} -eq 0 || " ${SELECTED[*]} " == *" $name "* ]]; then
+  if [[ ${#SELECTED[@]} -eq 0 || " ${SELECTED[*]} " == *" $name "* || ($name == random_* && " ${SELECTED[*]} " == *" random "*) ]]; then
     LIST+=("$entry")
   fi
 done

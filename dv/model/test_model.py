@@ -241,15 +241,18 @@ def predict_budgets():
     session = wm.predict(keyon)
     notes.append(f'PREDICT 256 x 150, one slice: {single:,} (limit {SLICE_LIMIT:,})')
     notes.append(f'PREDICT 32 x 256 x 150 KEYON: {session:,} (limit {KEYON_LIMIT:,})')
-    assert single == 40121 and session == 1282911
+    assert single == 40122 and session == 1282912
     assert single <= SLICE_LIMIT and session <= KEYON_LIMIT
 
-    # timeline: exit from the boundary after the last slice, E = x0 + 10 + reset_hold
+    # timeline: exit from the boundary after the last slice, E = x0 + 11 + reset_hold
     for config in (one, keyon):
         count = config.slices if config.mode == wm.MODE_KEYON else 1
         load, last, _ = wm.slice_edges(config, count - 1)
         assert load == wm.K_ENTER + (count - 1) * wm.slice_length(config)
         assert last + wm.K_SLICE + wm.K_EXIT_FIXED + config.reset_hold == wm.predict(config)
+        edges = wm.exit_edges(config, last + wm.K_SLICE)
+        assert edges['end'] == wm.predict(config)
+        assert edges['reset'] < edges['test_off'] < edges['iso_off'] < edges['end']
 
 
 @check

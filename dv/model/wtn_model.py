@@ -23,8 +23,13 @@ MISR_POLY = 0x1B
 
 K_ENTER = 5
 K_SLICE = 4
-K_EXIT_FIXED = 10
+K_EXIT_FIXED = 11
 SE_SETTLE = 2
+
+# exit edges from x0: reset asserted, test mode and bypass off, isolation and hold off
+EXIT_RESET = 2
+EXIT_TEST_OFF = 10
+EXIT_ISO_OFF = 11
 
 OTP_SET_WORDS = 256
 OTP_SEED_WORD = 0
@@ -377,6 +382,17 @@ def run_slices(config, op=OP_RUN, slice_index=0):
 def predict(config, slices=None):
     count = len(slices) if slices is not None else (config.slices if config.mode == MODE_KEYON else 1)
     return K_ENTER + count * slice_length(config) + K_EXIT_FIXED + config.reset_hold
+
+
+def exit_edges(config, x0):
+    """Edges of the exit that starts at x0, ending with E where dom_rst_n and qreq_n rise."""
+    return {
+        'se_off': x0,
+        'reset': x0 + EXIT_RESET,
+        'test_off': x0 + EXIT_TEST_OFF,
+        'iso_off': x0 + EXIT_ISO_OFF,
+        'end': x0 + EXIT_ISO_OFF + config.reset_hold,
+    }
 
 
 def slice_edges(config, position):

@@ -70,13 +70,17 @@ module wtn_tb_ate
         parked = 1'b0;
       end
       #(low_time());
-      sample_edge();
-      clk_tst   = 1'b1;
-      edge_time = $realtime;
-      edges++;
-      #(half);
-      clk_tst = 1'b0;
-      drive_next();
+
+      // a stop in the low phase takes effect at once, the clock stays low
+      if (running) begin
+        sample_edge();
+        clk_tst   = 1'b1;
+        edge_time = $realtime;
+        edges++;
+        #(half);
+        clk_tst = 1'b0;
+        drive_next();
+      end
     end
   end
 
@@ -197,7 +201,7 @@ module wtn_tb_ate
     stream_active  = 1'b0;
   endfunction
 
-  // park clk_tst low after its falling edge, and restart it
+  // park clk_tst low at the end of its high phase, or at once in its low phase, and restart it
   task automatic stop_clock();
     running = 1'b0;
     wait (parked);

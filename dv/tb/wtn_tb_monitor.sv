@@ -7,6 +7,7 @@ module wtn_tb_monitor
     input logic       qaccept_n,
     input logic       qactive,
     input logic [3:0] dom_clk,
+    input logic [3:0] dom_clk_port,
     input logic       dom_se,
     input logic       dom_rst_n,
     input logic       dom_test_mode,
@@ -35,6 +36,7 @@ module wtn_tb_monitor
   bit armed;
   longint unsigned trace_start;
   logic [15:0] trace[$];
+  logic [3:0] port_clocks[$];
   logic accept_sampled;
   logic active_sampled;
   longint unsigned active_edge;
@@ -46,6 +48,15 @@ module wtn_tb_monitor
   bit seen_accept;
   bit seen_end;
   longint unsigned sessions;
+
+  // control order at the ports, counted so that tests can see the checks ran
+  logic [15:0] prior_word;
+  logic [15:0] older_word;
+  int unsigned samples_out_of_reset = 0;
+  int unsigned iso_rises = 0;
+  int unsigned iso_falls = 0;
+  int unsigned reset_asserts = 0;
+  int unsigned order_errors = 0;
 
   // clock phase measurement
   realtime rise_time[4];
@@ -78,8 +89,13 @@ module wtn_tb_monitor
     word[T_DET] = fault_det;
     word[T_INF] = fault_inf;
     word[T_IRQ] = irq;
+    samples_out_of_reset = rst_sys_n ? samples_out_of_reset + 1 : 0;
+    if (wtn_tb_pkg::armed) check_order(word);
+    older_word = prior_word;
+    prior_word = word;
     if (armed) begin
       trace.push_back(word);
+      port_clocks.push_back(dom_clk_port);
       if (!seen_active && active_sampled) begin
         seen_active = 1;
         active_edge = this_edge;
@@ -95,8 +111,60 @@ module wtn_tb_monitor
     end
   end
 
+  // Isolation and hold rise at least one edge before test mode and bypass and
+  // fall at least one edge after them, with dom_rst_n asserted when they fall.
+  // Outside a system reset dom_se is low for two edges before dom_rst_n falls.
+  function automatic void check_order(logic [15:0] word);
+    logic controls_now;
+    logic controls_prior;
+    logic isolated_now;
+    logic isolated_prior;
+    controls_now = word[T_TEST] | word[T_BYPASS];
+    controls_prior = prior_word[T_TEST] | prior_word[T_BYPASS];
+    isolated_now = word[T_ISO] & word[T_HOLD];
+    isolated_prior = prior_word[T_ISO] & prior_word[T_HOLD];
+    if ((controls_now || controls_prior) && !(isolated_now && isolated_prior)) begin
+      order_errors++;
+      fail($sformatf("order: test %b%b bypass %b%b with iso %b%b hold %b%b (prior, now)", prior_word[T_TEST],
+                     word[T_TEST], prior_word[T_BYPASS], word[T_BYPASS], prior_word[T_ISO], word[T_ISO],
+                     prior_word[T_HOLD], word[T_HOLD]));
+    end
+    if (word[T_ISO] != word[T_HOLD]) begin
+      order_errors++;
+      fail($sformatf("order: dom_iso_en %b and dom_hold_en %b differ", word[T_ISO], word[T_HOLD]));
+    end
+    if (!prior_word[T_ISO] && word[T_ISO]) iso_rises++;
+    if (prior_word[T_ISO] && !word[T_ISO]) begin
+      iso_falls++;
+      if (word[T_RST] || prior_word[T_RST]) begin
+        order_errors++;
+        fail($sformatf("order: isolation released with dom_rst_n %b%b (prior, now)", prior_word[T_RST],
+                       word[T_RST]));
+      end
+    end
+    if (prior_word[T_RST] && !word[T_RST] && samples_out_of_reset >= 3) begin
+      reset_asserts++;
+      if (prior_word[T_SE] || older_word[T_SE]) begin
+        order_errors++;
+        fail($sformatf("order: dom_rst_n asserted with dom_se %b%b in the two edges before", older_word[T_SE],
+                       prior_word[T_SE]));
+      end
+    end
+  endfunction
+
+  // test mode and bypass are never set while isolation or hold is clear
+  always @(dom_test_mode or dom_mem_bypass or dom_iso_en or dom_hold_en) begin
+    #1;
+    if (wtn_tb_pkg::armed && (dom_test_mode || dom_mem_bypass) && !(dom_iso_en && dom_hold_en)) begin
+      order_errors++;
+      fail($sformatf("order: test %b bypass %b while iso %b hold %b", dom_test_mode, dom_mem_bypass, dom_iso_en,
+                     dom_hold_en));
+    end
+  end
+
   task automatic arm();
     trace.delete();
+    port_clocks.delete();
     trace_start = edge_count + 1;
     seen_accept = 0;
     seen_end = 0;
@@ -118,6 +186,11 @@ module wtn_tb_monitor
     return trace[edge_number-trace_start];
   endfunction
 
+  function automatic logic [3:0] clocks_at(longint unsigned edge_number);
+    if (edge_number < trace_start || edge_number - trace_start >= port_clocks.size()) return 'x;
+    return port_clocks[edge_number-trace_start];
+  endfunction
+
   // first edge at or after from where bit b of the trace equals value
   function automatic longint find(int unsigned b, logic value, longint unsigned from);
     for (longint unsigned e = from; e < trace_start + trace.size(); e++) begin
@@ -129,12 +202,15 @@ module wtn_tb_monitor
   endfunction
 
   // every dom_clk pulse is one whole clk_sys period
+  // a low phase that began before the checks were armed, as at power-up, is not measured
+  bit [3:0] fall_armed = '0;
+
   for (genvar g = 0; g < 4; g++) begin : g_phase
     always @(posedge dom_clk[g]) begin
       realtime low;
       rise_time[g] = $realtime;
       pulses_total[g]++;
-      if (wtn_tb_pkg::armed && fall_time[g] > 0) begin
+      if (wtn_tb_pkg::armed && fall_armed[g] && fall_time[g] > 0) begin
         low = rise_time[g] - fall_time[g];
         if (low < SYS_HALF || (longint'(low) - SYS_HALF) % SYS_PERIOD != 0) begin
           phase_errors++;
@@ -145,6 +221,7 @@ module wtn_tb_monitor
     always @(negedge dom_clk[g]) begin
       realtime high;
       fall_time[g] = $realtime;
+      fall_armed[g] = wtn_tb_pkg::armed;
       high = fall_time[g] - rise_time[g];
       if (wtn_tb_pkg::armed && rise_time[g] > 0 && high != SYS_HALF) begin
         phase_errors++;
@@ -154,7 +231,8 @@ module wtn_tb_monitor
   end
 
   // domain outputs in system reset: other outputs from the third edge sampling
-  // rst_sys_n low, dom_clk from the fourth, or the eighth at power-up
+  // rst_sys_n low, test mode, bypass and dom_clk from the fourth, or dom_clk
+  // from the eighth at power-up
   int unsigned reset_edges = 0;
   bit powered_up = 0;
   always @(posedge clk_sys) begin
@@ -166,14 +244,18 @@ module wtn_tb_monitor
     end
     if (wtn_tb_pkg::armed && reset_edges >= 3) begin
       #(SYS_HALF / 2);
-      if (!(dom_rst_n == 0 && dom_se == 0 && dom_iso_en && dom_hold_en && dom_mem_bypass && dom_test_mode
-            && qreq_n && !fault_det && !fault_inf && !irq)
+      if (!(dom_rst_n == 0 && dom_se == 0 && dom_iso_en && dom_hold_en && qreq_n && !fault_det && !fault_inf && !irq)
+          || (!(dom_mem_bypass && dom_test_mode) && reset_edges >= 4)
           || (dom_clk != 4'hF && reset_edges >= (powered_up ? 4 : 8)))
         fail($sformatf("outputs in system reset: clk %b rst_n %b se %b iso %b hold %b bypass %b test %b qreq_n %b det %b inf %b irq %b",
                        dom_clk, dom_rst_n, dom_se, dom_iso_en, dom_hold_en, dom_mem_bypass, dom_test_mode, qreq_n,
                        fault_det, fault_inf, irq));
     end
   end
+
+  function automatic longint exit_end_edge(session_cfg_t cfg, longint x0);
+    return x0 + K_EXIT_FIXED + cfg.reset_hold;
+  endfunction
 
   // expected port values after edge e of the session, edge 0 at the accept
   function automatic logic [9:0] expected(session_cfg_t cfg, int unsigned slices, longint e, longint x0);
@@ -196,13 +278,13 @@ module wtn_tb_monitor
     train = train_length(cfg);
     span = c + w_len;
     slice_len = longint'(slice_length(cfg));
-    exit_end = x0 + 10 + cfg.reset_hold;
+    exit_end = exit_end_edge(cfg, x0);
     word = '0;
-    word[T_RST] = !(e >= x0 + 2 && e < exit_end);
-    word[T_ISO] = e >= 2 && e < x0 + 10;
+    word[T_RST] = !(e >= x0 + EXIT_RESET && e < exit_end);
+    word[T_ISO] = e >= 2 && e < x0 + EXIT_ISO_OFF;
     word[T_HOLD] = word[T_ISO];
-    word[T_BYPASS] = word[T_ISO];
-    word[T_TEST] = word[T_ISO];
+    word[T_TEST] = e >= 3 && e < x0 + EXIT_TEST_OFF;
+    word[T_BYPASS] = word[T_TEST];
     if (e <= 2 || e >= x0 + 3) begin
       word[3:0] = 4'hF;
       return word;
@@ -243,7 +325,7 @@ module wtn_tb_monitor
       fail($sformatf("%s: no session seen at the ports", what));
       return 1;
     end
-    last = x0 + 10 + cfg.reset_hold + 4;
+    last = exit_end_edge(cfg, x0) + 4;
     for (longint e = -4; e <= last; e++) begin
       index = longint'(edge0) + e - longint'(trace_start);
       if (index < 0 || index >= longint'(trace.size())) continue;
@@ -261,6 +343,60 @@ module wtn_tb_monitor
     tb_log::checks++;
     if (mismatches > 8) fail($sformatf("%s: %0d timeline mismatches in all", what, mismatches));
     return mismatches;
+  endfunction
+
+  // The exit seen at the ports from the first isolation release at or after
+  // from, for ends whose x0 is not known beforehand. Returns x0, or -1.
+  function automatic longint check_exit(session_cfg_t cfg, longint unsigned from, string what);
+    longint iso_off;
+    longint x0;
+    longint last;
+    int mismatches;
+    int unsigned pulses[4];
+    logic [15:0] word;
+    logic [15:0] prior;
+    logic [3:0] clocks;
+    logic [9:0] seen;
+    logic [9:0] want;
+    iso_off = find(T_ISO, 1'b0, from);
+    if (iso_off < 0) begin
+      fail($sformatf("%s: isolation not released at the ports", what));
+      return -1;
+    end
+    x0 = iso_off - EXIT_ISO_OFF;
+    last = exit_end_edge(cfg, x0) + 2;
+    mismatches = 0;
+    pulses = '{0, 0, 0, 0};
+    for (longint e = x0; e <= last; e++) begin
+      word = at(e);
+      prior = at(e - 1);
+      clocks = clocks_at(e);
+      if ($isunknown(word) || $isunknown(clocks) || $isunknown(prior)) begin
+        fail($sformatf("%s: exit edge x0 + %0d not recorded", what, e - x0));
+        return -1;
+      end
+      seen = {word[9:4], clocks};
+      want = expected(cfg, 1, e - x0 + 3, 3);
+      if (e == x0) want[3:0] = clocks;
+      if (seen != want) begin
+        mismatches++;
+        if (mismatches <= 6)
+          fail($sformatf("%s: exit edge x0 + %0d: test %b bypass %b hold %b iso %b rst_n %b se %b clk %b, expected test %b bypass %b hold %b iso %b rst_n %b se %b clk %b",
+                         what, e - x0, seen[9], seen[8], seen[7], seen[6], seen[5], seen[4], seen[3:0], want[9],
+                         want[8], want[7], want[6], want[5], want[4], want[3:0]));
+      end
+      if (e > x0 && e <= iso_off && !prior[T_RST] && !prior[T_SE] && prior[T_ISO])
+        for (int g = 0; g < 4; g++) pulses[g] += clocks[g];
+    end
+    for (int g = 0; g < 4; g++)
+      check_eq(pulses[g], EXIT_RESET_PULSES, $sformatf("%s: dom_clk[%0d] pulses in reset before isolation release",
+                                                       what, g));
+    word = at(exit_end_edge(cfg, x0) - 1);
+    check(word[T_QREQ] === 1'b0, {what, ": qreq_n low before E"});
+    word = at(exit_end_edge(cfg, x0));
+    check(word[T_QREQ] === 1'b1, {what, ": qreq_n rises at E with dom_rst_n"});
+    check_eq(mismatches, 0, {what, ": exit timeline from x0 at the ports"});
+    return x0;
   endfunction
 
   // pulses per group in every capture window of the trace
@@ -316,6 +452,22 @@ module wtn_tb_monitor
     wait (!check_request);
   endtask
 
+  longint request_from;
+  longint exit_x0;
+  bit check_exit_only;
+
+  task automatic verify_exit(input session_cfg_t cfg, input longint unsigned from, input string what,
+                             output longint x0);
+    request_cfg = cfg;
+    request_from = from;
+    request_what = what;
+    check_windows_only = 0;
+    check_exit_only = 1;
+    check_request = 1;
+    wait (!check_request);
+    x0 = exit_x0;
+  endtask
+
   task automatic verify_windows(input session_cfg_t cfg, input string what);
     request_cfg = cfg;
     request_what = what;
@@ -327,8 +479,10 @@ module wtn_tb_monitor
   initial begin
     forever begin
       wait (check_request);
-      if (check_windows_only) void'(check_windows(request_cfg, request_what));
+      if (check_exit_only) exit_x0 = check_exit(request_cfg, request_from, request_what);
+      else if (check_windows_only) void'(check_windows(request_cfg, request_what));
       else void'(check_timeline(request_cfg, request_slices, request_x0, request_what));
+      check_exit_only = 0;
       check_request = 0;
     end
   end

@@ -25,11 +25,22 @@ package wtn_tb_pkg;
   // session timing
   localparam int unsigned K_ENTER = 5;
   localparam int unsigned K_SLICE = 4;
-  localparam int unsigned K_EXIT_FIXED = 10;
+  localparam int unsigned K_EXIT_FIXED = 11;
   localparam int unsigned ABORT_LIMIT = 24;
   localparam int unsigned FAULT_LIMIT = 8;
   localparam int unsigned SLICE_LIMIT = 40200;
   localparam int unsigned KEYON_LIMIT = 1290000;
+
+  // exit edges from x0, and release edges from r after a system reset
+  localparam int EXIT_RESET = 2;
+  localparam int EXIT_TEST_OFF = 10;
+  localparam int EXIT_ISO_OFF = 11;
+  localparam int RESET_TEST_OFF = 10;
+  localparam int RESET_ISO_OFF = 11;
+
+  // pulses at x0+3 to x0+11 reach the domain with dom_rst_n asserted and
+  // dom_se low while it is still isolated
+  localparam int EXIT_RESET_PULSES = EXIT_ISO_OFF - EXIT_RESET;
 
   // chains that capture unknown values in the core under test
   localparam int unsigned X_CHAIN0 = 39;
@@ -167,6 +178,11 @@ package wtn_tb_pkg;
 
   function automatic longint unsigned predict(session_cfg_t cfg, int unsigned slices);
     return K_ENTER + slices * slice_length(cfg) + K_EXIT_FIXED + cfg.reset_hold;
+  endfunction
+
+  // edge E of an exit that starts at x0
+  function automatic longint exit_end(session_cfg_t cfg, longint x0);
+    return x0 + K_EXIT_FIXED + cfg.reset_hold;
   endfunction
 
   // group g pulses in capture train cycle t

@@ -234,6 +234,7 @@ module wtn_tb_top;
       .qaccept_n     (qaccept_n),
       .qactive       (qactive),
       .dom_clk       (mon_dom_clk),
+      .dom_clk_port  (dom_clk),
       .dom_se        (dom_se),
       .dom_rst_n     (dom_rst_n),
       .dom_test_mode (dom_test_mode),

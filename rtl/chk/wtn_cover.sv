@@ -21,7 +21,11 @@ module wtn_cover
     input logic diag_pending,
     input logic diag_complete,
     input logic diag_invalid,
-    input diag_t diag_result
+    input diag_t diag_result,
+    input logic clk_tst,
+    input logic rst_tst_n,
+    input logic group_clk,
+    input logic ate_on_tst
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -125,6 +129,54 @@ module wtn_cover
   capture_staggered :
   cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.stagger);
 
+  // tester clock parked in mid-shift
+  // The detector flags are sampled by clk_tst without a synchronizer. At the
+  // first tester edge after a park, parked_long has been steady for at least
+  // PARK_CYCLES clk_sys cycles, and that is the only edge the point uses.
+  localparam int unsigned PARK_CYCLES = 16;
+
+  logic tst_toggle;
+  logic [2:0] tst_sync;
+  logic [4:0] park_count;
+  logic parked_long;
+  logic resume_seen;
+  logic resume_edge;
+  logic group_toggle;
+  logic group_seen;
+  logic [1:0] edge_pulsed;
+  logic edge_resumed;
+
+  always_ff @(posedge clk_tst) begin
+    tst_toggle  <= !tst_toggle;
+    resume_edge <= parked_long && !resume_seen;
+    resume_seen <= parked_long;
+  end
+
+  always_ff @(posedge group_clk) begin
+    group_toggle <= !group_toggle;
+  end
+
+  // whether the tester edge before this falling edge carried a group pulse
+  always_ff @(negedge clk_tst) begin
+    group_seen   <= group_toggle;
+    edge_pulsed  <= {edge_pulsed[0], group_toggle != group_seen};
+    edge_resumed <= resume_edge;
+  end
+
+  always_ff @(posedge clk) begin
+    tst_sync <= {tst_sync[1:0], tst_toggle};
+    if (tst_sync[2] != tst_sync[1]) begin
+      park_count <= '0;
+    end else if (park_count != '1) begin
+      park_count <= park_count + 1'b1;
+    end
+  end
+  assign parked_long = park_count >= 5'(PARK_CYCLES);
+
+  tester_park_shift :
+  cover property (@(negedge clk_tst) disable iff (rst || !rst_tst_n)
+      status.phase == PHASE_ATE && ate_on_tst && edge_resumed && edge_pulsed == 2'b11);
+
   // record errors during the prefetch
   otp_retry_prefetch :
   cover property (@(posedge clk) disable iff (rst) record_retry && prefetch);
@@ -205,5 +257,9 @@ bind wtn_top wtn_cover u_cover (
     .diag_pending(diag_if.pending),
     .diag_complete(diag_if.session_complete),
     .diag_invalid(diag_if.session_invalid),
-    .diag_result(u_diag.result_next)
+    .diag_result(u_diag.result_next),
+    .clk_tst(clk_tst),
+    .rst_tst_n(rst_tst_n),
+    .group_clk(dom_clk[0]),
+    .ate_on_tst(occ_if.ate_on_tst)
 );

@@ -51,7 +51,7 @@
       check(value[ST_ABORTED], {what, ": STATUS.ABORTED"});
     end else if (a + 2 < natural) begin
       x0 = a + 2;
-      check_cycles(x0 + 10 + cfg.reset_hold, what);
+      check_cycles(exit_end(cfg, x0), what);
       u_mon.verify_timeline(cfg, slices, x0, what);
       release_edge = u_mon.find(u_mon.T_ISO, 1'b0, u_mon.edge0 + 3) - longint'(u_mon.edge0);
       $display("%s: abort at edge %0d, isolation released %0d cycles later", what, a, release_edge - a);
@@ -85,7 +85,7 @@
     for (longint t = 3; t <= 12; t++) targets.push_back(t);
     for (longint t = K_ENTER + length - 6; t <= K_ENTER + length + 2; t++) targets.push_back(t);
     for (longint t = natural - 6; t <= natural + 12; t++) targets.push_back(t);
-    targets.push_back(natural + 10 + cfg.reset_hold + 4);
+    targets.push_back(exit_end(cfg, natural) + 4);
     foreach (targets[n]) abort_at(cfg, targets[n], $sformatf("abort target %0d", targets[n]));
   endtask
 

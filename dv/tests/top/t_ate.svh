@@ -187,7 +187,8 @@
     ate_clocks_set(0);
     u_mon.disarm();
     reg_read(A_STATUS, status);
-    check(status[ST_DONE] && status[ST_ATE] && !status[ST_BUSY], {what, ": STATUS.DONE and STATUS.ATE"});
+    check(status[ST_DONE] && status[ST_ATE] && !status[ST_BUSY], $sformatf("%s: STATUS 0x%08h, expected DONE and ATE",
+                                                                           what, status));
     check(!status[ST_PASS], {what, ": no STATUS.PASS"});
     check_eq(status[ST_ABORTED], aborted, {what, ": STATUS.ABORTED"});
     reg_read(A_COMP_STATUS, value);
@@ -544,7 +545,10 @@
     u_jtag.idle(2);
     frame = control_frame(cfg);
     frame.k = k_min(cfg);
-    u_ate.half = 6250;
+    // The tester clock runs at about 60 MHz, above the specification's range on purpose,
+    // because K_MIN holds the capture at every legal rate. Its phases stay longer than a clk_sys
+    // half period, so the clock checkers still apply.
+    u_ate.half = 8400;
     u_ate.random_stream(frame_period(frame) * (frame.patterns + 2), 5);
     ate_begin(frame_word(frame, 1, 0), "overrun", entered);
     if (!entered) return;
@@ -651,6 +655,16 @@
     bad = frame;
     bad.patterns = 0;
     refused_request(frame_word(bad, 1, 0), 0, "PATTERNS 0");
+
+    // capture trains outside 1 to 4 pulses
+    lbist = cfg;
+    lbist.pulses = '{2, 0, 2, 2};
+    apply_cfg(lbist);
+    refused_request(frame_word(frame, 1, 0), 0, "PULSES 0 in group 1");
+    lbist.pulses = '{2, 2, 2, 5};
+    apply_cfg(lbist);
+    refused_request(frame_word(frame, 1, 0), frame.k < k_min(lbist), "PULSES 5 in group 3");
+    apply_cfg(cfg);
 
     // STOP with no session is ignored, START included
     requests = u_qdev.requests;

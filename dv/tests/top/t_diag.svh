@@ -179,7 +179,7 @@
     check(!value[ST_BUSY] && !value[ST_DIAG_PENDING], $sformatf("%s: STATUS 0x%08h after the release", what, value));
     check(value[ST_DONE] && value[ST_DIAG_SESSION], {what, ": DONE and DIAG_SESSION after the diagnostic session"});
     u_mon.disarm();
-    check_cycles(x0 + 10 + cfg.reset_hold, what);
+    check_cycles(exit_end(cfg, x0), what);
     u_mon.verify_timeline(cfg, 1, x0, what);
     reg_read(A_IRQ_STATUS, value);
     check(value[IRQ_DONE] && value[IRQ_DIAG], $sformatf("%s: IRQ_STATUS 0x%08h, expected DONE and DIAG", what, value));

@@ -18,7 +18,7 @@
     logic [31:0] value;
     longint x0;
     x0 = K_ENTER + stop_slice * longint'(slice_length(cfg));
-    check_cycles(x0 + 10 + cfg.reset_hold, what);
+    check_cycles(exit_end(cfg, x0), what);
     u_mon.verify_timeline(cfg, cfg.slices, x0, what);
     reg_read(A_ERR, value);
     check_eq(value[3:0], ERR_OTP, {what, ": ERR.CODE"});

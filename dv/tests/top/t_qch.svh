@@ -157,7 +157,7 @@
       x0 = a + 2;
       $display("wake variant %0d: qactive sampled at edge %0d, abort edge %0d", variant, k, a);
       check(u_mon.seen_active, "qactive seen");
-      check_cycles(x0 + 10 + cfg.reset_hold, $sformatf("wake variant %0d", variant));
+      check_cycles(exit_end(cfg, x0), $sformatf("wake variant %0d", variant));
       u_mon.verify_timeline(cfg, 2, x0, $sformatf("wake variant %0d", variant));
       expect_status(1 << ST_ABORTED, 1 << ST_ABORTED, "wake abort");
       repeat (10) @(posedge clk_sys);

@@ -22,7 +22,7 @@
     natural_end = longint'(predict(cfg, cfg.slices));
     a = natural_end + 1;
     x0 = a + 2;
-    last = x0 + 10 + cfg.reset_hold;
+    last = exit_end(cfg, x0);
 
     reg_write(A_FAULT, 32'h3);
     clear_irq();
@@ -71,8 +71,10 @@
       end
     end
     check_eq(mismatches, 0, "watchdog: exit timeline after x0");
-    check_eq(u_mon.find(u_mon.T_ISO, 1'b0, edge0 + x0) - longint'(edge0), x0 + 10,
-             "watchdog: isolation released at x0 + 10");
+    check_eq(u_mon.find(u_mon.T_TEST, 1'b0, edge0 + x0) - longint'(edge0), x0 + EXIT_TEST_OFF,
+             "watchdog: test mode cleared at x0 + 10");
+    check_eq(u_mon.find(u_mon.T_ISO, 1'b0, edge0 + x0) - longint'(edge0), x0 + EXIT_ISO_OFF,
+             "watchdog: isolation released at x0 + 11");
     check_eq(u_mon.find(u_mon.T_RST, 1'b1, edge0 + x0 + 2) - longint'(edge0), last,
              "watchdog: dom_rst_n set at E");
     inf_edge = u_mon.find(u_mon.T_INF, 1'b1, edge0) - longint'(edge0);

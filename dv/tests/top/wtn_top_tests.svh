@@ -78,7 +78,10 @@
   `include "t_watchdog.svh"
   `include "t_tap.svh"
   `include "t_ate.svh"
+  `include "t_ate_end.svh"
   `include "t_net.svh"
+  `include "t_capture.svh"
+  `include "t_random.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -139,10 +142,38 @@
   `WTN_TEST(ate_refused, t_ate_refused())
   `WTN_TEST(ate_tst_reset, t_ate_tst_reset())
   `WTN_TEST(ate_jtag_reset, t_ate_jtag_reset())
+  `WTN_TEST(ate_end_abort, t_ate_end_abort())
+  `WTN_TEST(ate_end_stop, t_ate_end_stop())
+  `WTN_TEST(ate_end_wake, t_ate_end_wake())
+  `WTN_TEST(ate_end_tst_reset, t_ate_end_tst_reset())
+  `WTN_TEST(ate_end_jtag_reset, t_ate_end_jtag_reset())
+  `WTN_TEST(ate_watchdog, t_ate_watchdog())
+  `WTN_TEST(ate_qactive, t_ate_qactive())
+  `WTN_TEST(ate_trst_short, t_ate_trst_short())
+  `WTN_TEST(ate_tst_short, t_ate_tst_short())
+  `WTN_TEST(ate_jtag_torn, t_ate_jtag_torn())
+  `WTN_TEST(ate_reset_first, t_ate_reset_first())
   `WTN_TEST(net_sibs, t_net_sibs())
   `WTN_TEST(net_access, t_net_access())
   `WTN_TEST(net_diag_read, t_net_diag_read())
   `WTN_TEST(net_meet, t_net_meet())
   `WTN_TEST(net_trst, t_net_trst())
+  `WTN_TEST(capture_trains, t_capture_trains())
+  `WTN_TEST(capture_refused, t_capture_refused())
+  `WTN_TEST(capture_ate_masked, t_capture_ate_masked())
+
+  // constrained-random sessions, one test name per seed
+  initial begin
+    wait (test_go);
+    if (test_name.len() > 13 && test_name.substr(0, 12) == "random_lbist_") begin
+      test_claimed = 1;
+      t_random_lbist();
+      finish_test();
+    end else if (test_name.len() > 11 && test_name.substr(0, 10) == "random_ate_") begin
+      test_claimed = 1;
+      t_random_ate();
+      finish_test();
+    end
+  end
 
 `undef WTN_TEST
