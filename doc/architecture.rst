@@ -97,9 +97,8 @@ mux select                  system to tester and back   inside wtn_clk_mux
 COMP_CFG, segment words     JTAG to system              wtn_sync_handshake
 network answers             system to JTAG              wtn_sync_handshake
 network busy and its echo   system to JTAG and back     wtn_sync, two stages
-JTAG reset (jtag_reset)     JTAG to system              wtn_sync, two stages
+JTAG reset (jtag_reset)     JTAG to system              wtn_rst_sync, pulse catching
 COMP_STATUS                 system to JTAG              wtn_sync_handshake, refreshed
-ATE ended event             system to JTAG              wtn_sync_pulse
 capture request             tester to system            wtn_sync_handshake
 ATE running, done, overrun  tester to system            wtn_sync, edge detected
 rst_tst_n as tst_reset      port to system              wtn_rst_sync
@@ -114,20 +113,57 @@ crosses after the data.
 A handshake whose source is reset in mid-transfer delivers the whole word or
 nothing, never a torn word and never one twice, because the destination takes
 a word only on a request that stays valid through its synchronizer and drops a
-delivery that meets the synchronized source reset. A reset of the destination
+delivery that meets the synchronized source reset. The source holds its
+reset for four of its own edges, the largest ratio of a source clock to its
+destination clock (clk_sys to tck), because a shorter reset can end before a
+slow destination has seen the cut request, and the source would then take a
+new word while the cut one could still be delivered and acknowledged in its
+place. A reset of the destination
 alone loses nothing. Its acknowledge is not reset and is raised only when a
 delivery is sampled outside that reset, so a word pending across the reset is
-delivered after it and one already delivered is not delivered again. The JTAG and tester control flops that feed the system domain are
+delivered after it and one already delivered is not delivered again. wtn_sync_pulse does not reset its synchronizer or edge detect, so they follow
+the toggle through a reset of either side. A destination reset only masks the
+output, so an event sent in the first destination cycle after it arrives. The
+JTAG reset reaches clk_sys through wtn_rst_sync with CATCH_PULSES set, which
+catches a trst_n pulse shorter than a clk_sys period in two flops set
+asynchronously and releases it through two plain stages. The JTAG and tester
+control flops that feed the system domain are
 reset asynchronously (see the reset section of the interface specification),
 and the system domain ignores their requests while their synchronized reset is
 asserted.
 
 The tester-side enable of wtn_clk_mux is cleared asynchronously by the forced
-deselect that the stopped-clock detector allows, and it can be set again only
-through clk_tst synchronizers. A tester clock restarted after a session ended on
-a parked clock therefore cannot put a pulse on dom_clk. The forced deselect is
-taken only while ate_sel_tst is low, so a capture switch with a running tester
-clock waits for tester edges.
+deselect, and it can be set again only through clk_tst synchronizers. A tester
+clock restarted after a session ended on a parked clock therefore cannot put a
+pulse on dom_clk. The forced deselect is taken only while ate_sel_tst is low, so
+a capture switch with a running tester clock waits for tester edges. A tester
+reset does not lift the block, because its synchronized copy in clk_sys outlasts
+the reset by two edges, in which a restarted clk_tst may already have taken the
+request that the force cut.
+
+The stopped-clock detector in wtn_occ counts clk_sys edges since the last tester
+edge seen through the toggle synchronizer of the mux. It runs at all times, so
+for a clock parked before an end cause the count has already expired when the
+cause comes. clk_tst is taken for stopped at the fourth edge in a row without a
+tester edge. The rising edges of a 24 MHz clk_tst are 2.67 clk_sys cycles apart
+and reach the count at most four edges apart when one synchronizer sample
+resolves late, so a clock in the specified range is never taken for stopped. A
+clk_tst below about 21 MHz would be. The short count is what keeps a clock that
+stops in the middle of a switch inside the abort limit. The switch is then
+forced no later than r + 8, with r the first clk_sys edge after the last tester
+rise, which is a + 12 at the latest.
+
+x0 of an ATE exit stays at the edge that samples on_sys, and the reset-settle
+pulses start at x0 + 3 as in LBIST. An earlier x0 would clear dom_se while a
+tester pulse can still pass, because the system side learns that the tester gate
+has closed only through the synchronizers that also end the switch. The ATE exit
+therefore gets the same eight reset pulses with dom_se low as the LBIST exit.
+
+The force closes the tester gate latch while clk_tst is low. A clk_tst that
+restarts within the setup and hold window of that latch at the force can leave a
+shortened tester pulse. No clk_sys decision can be made synchronous to a clock
+that does not run, so the design narrows the window to the latch and does not
+remove it.
 
 Unit interfaces
 ---------------
@@ -216,11 +252,11 @@ wtn_occ_if
   request fall still pulses, for at most two tester edges. on_sys rises when
   the tester half has been seen closed and two tester edges after the fall
   have been seen, so no tester edge can reach dom_clk any more. With clk_tst at
-  32 MHz, on_sys is first sampled high between e+7 and e+9. When ate_sel_tst is
-  low and no tester edge has been seen for 16 clk_sys cycles, the switch is
-  forced. The tester gate is then blocked asynchronously and on_sys is set at
-  once, so on_sys is first sampled high no later than 20 edges after the last
-  tester edge. The block is lifted
+  24 to 32 MHz, on_sys is first sampled high no later than e+11. When
+  ate_sel_tst is low and four clk_sys edges in a row have seen no tester edge,
+  the switch is forced. The tester gate is then blocked asynchronously and
+  on_sys is set at once, so on_sys is first sampled high no later than r+8,
+  with r the first clk_sys edge after the last tester rise. The block is lifted
   through clk_tst synchronizers, after two tester edges have been seen since
   the force. A capture round trip, from ate_sel_tst sampled low to ate_on_tst
   sampled high with ate_sel_tst raised W cycles after on_sys, takes W + 14 to
@@ -264,14 +300,15 @@ wtn_tap (inside wtn_acc)
   that state when cfg_ready is high. tap_reset is a tck register, set
   asynchronously by trst_n and high while the controller is in
   Test-Logic-Reset. It is the asynchronous source reset of the COMP_CFG
-  handshake and the synchronous reset of the tck side of the COMP_STATUS and
-  ended crossings. In clk_sys, ctrl.ate_request is the handshake's delivery
-  strobe with ctrl.ate_cfg, and ctrl.jtag_reset is tap_reset through a two-stage
-  synchronizer, which also resets the COMP_STATUS source so that no copy held
+  handshake and the synchronous reset of the tck side of the COMP_STATUS
+  crossing. COMP_CFG has no update stage, since the handshake holds the word
+  until it is delivered. In clk_sys, ctrl.ate_request is the handshake's delivery
+  strobe with ctrl.ate_cfg, and ctrl.jtag_reset is tap_reset through the pulse-catching
+  reset synchronizer, which also resets the COMP_STATUS source so that no copy held
   across a JTAG reset reaches tck afterwards. The COMP_STATUS source offers the
   current value whenever the handshake is idle. The tck side of these two
   crossings is reset only through tck, so with tck stopped it can at most hold
-  back a status copy or an ended event, never issue a request.
+  back a status copy, never issue a request.
 
 wtn_net (inside wtn_acc)
   wtn_tap drives select (IJTAG_ACCESS), capture, shift and update from its
@@ -305,7 +342,7 @@ Changes to the plan
 The design differs from the plan in these points. The reasons are the cases in
 :doc:`design_review`.
 
-* K_enter, K_slice and K_exit are 5, 4 and 10 + RESET_HOLD. The plan's bounds
+* K_enter, K_slice and K_exit are 5, 4 and 11 + RESET_HOLD. The plan's bounds
   were 16, 8 and 48.
 * The isolation, hold, bypass and test-mode outputs reset to asserted and are
   released 8 edges after a system reset ends, with dom_rst_n still asserted. The
@@ -334,7 +371,7 @@ The design differs from the plan in these points. The reasons are the cases in
 * K_MIN is 20 + ceil(W / 2) tester cycles. The plan named its terms but gave no
   figure, and the first figure, 12 + ceil(W / 2), was shorter than the measured
   round trip of the capture handshake and the two clock switches.
-* With clk_tst parked just before an ABORT, the forced switch back to clk_sys
-  waits for the 16-cycle stopped-clock detector, so isolation is released up to
-  33 cycles after the ABORT write, above the limit of 24. The detector cannot be
-  shorter, because a running clk_tst may be as slow as 4 MHz.
+* The stopped-clock detector takes clk_tst for stopped after four clk_sys edges
+  without a tester edge. The plan gave no tester clock range, and a detector
+  sized for a 4 MHz clk_tst made an ABORT on a parked clock miss the limit of
+  24 cycles. The specification now limits a running clk_tst to 24 to 32 MHz.

@@ -31,7 +31,7 @@ it.
      - high
      - A failing slice ends its session on time. The rerun is a diagnostic session
        of its own after the release, with its own quiesce, PREDICT and irq.
-     - Top-level test slice_defects: a failing slice keeps CYCLES equal to PREDICT. Top-level tests diag_defects and diag_keyon: the failing session of one 256 x 150 slice ends at 40,121 cycles and that of 32 slices at 1,282,911, with CYCLES, PREDICT and the port count equal, and the diagnostic session follows with its own PREDICT of 40,121, its own quiesce and IRQ_STATUS.DIAG at its edge E.
+     - Top-level test slice_defects: a failing slice keeps CYCLES equal to PREDICT. Top-level tests diag_defects and diag_keyon: the failing session of one 256 x 150 slice ends at 40,122 cycles and that of 32 slices at 1,282,912, with CYCLES, PREDICT and the port count equal, and the diagnostic session follows with its own PREDICT of 40,122, its own quiesce and IRQ_STATUS.DIAG at its edge E.
    * - R3
      - An interval record of 16 signatures could not locate a fault past pattern
        256 at 1024 patterns, and at chain_len 1 its 33 words arrived after the
@@ -53,9 +53,10 @@ it.
        QACTIVE or reset, so the domain was quiesced again. An enable written during
        LBIST ran later.
      - high
-     - The ATE start is a one-shot request, accepted or refused. Every ATE end
-       sends an 'ended' event that clears the start bit and resets the framer.
-     - Top-level tests ate_abort, ate_abort_parked, ate_overrun, ate_tst_reset, ate_jtag_reset and ate_refused: after every ATE end through ABORT, STOP, an overrun, a tester reset or a JTAG reset, 600 cycles pass with no second quiesce. A start sent during an LBIST session is refused, and no quiesce follows that session. The watchdog and QACTIVE ends have no top-level ATE test. The wtn_seq unit bench ends ATE sessions by the watchdog at the enter and in a capture (ate_watchdog_enter, ate_watchdog_capture) and by QACTIVE (ate_wake), each followed by an LBIST session and no second quiesce.
+     - The ATE start is a one-shot request, accepted or refused, and every
+       Update-DR of COMP_CFG is delivered at most once. Every ATE end sends an
+       'ended' event that resets the framer.
+     - Top-level tests ate_abort, ate_abort_parked, ate_overrun, ate_tst_reset, ate_jtag_reset and ate_refused: after every ATE end through ABORT, STOP, an overrun, a tester reset or a JTAG reset, 600 cycles pass with no second quiesce. A start sent during an LBIST session is refused, and no quiesce follows that session. Top-level tests ate_watchdog and ate_qactive end ATE sessions by the watchdog and by QACTIVE with and without WAKE_ABORT. The wtn_seq unit bench ends ATE sessions by the watchdog at the enter and in a capture (ate_watchdog_enter, ate_watchdog_capture) and by QACTIVE (ate_wake), each followed by an LBIST session and no second quiesce.
    * - R6
      - A system reset alone with an unanswered QREQn raised it, which the protocol
        forbids, and a RUN in the first cycle after reset could request while
@@ -79,7 +80,7 @@ it.
      - high
      - dom_se falls at the pulse boundary with two settle edges before reset. The
        reset settle is fixed. Nothing programmable is on the abort path.
-     - Top-level tests abort_phases, abort_capture and abort_early: isolation released 12 cycles after the ABORT write in every phase tried, including every cycle of a capture window, with dom_se low for two edges before reset. ATE half: top-level test ate_abort, ABORT and STOP in the start-code wait, a mask load, a warm-up, a shift and across a capture window (an ABORT completing 1 to 11 edges after dom_se falls, including between the launch and capture pulses) with clk_tst at 32 MHz, all within 24 cycles. ate_abort_parked parks clk_tst 1 and 30 cycles before the abort. With 1 cycle an ABORT takes 26 cycles to the release of isolation, above the limit of 24.
+     - Top-level tests abort_phases, abort_capture and abort_early: isolation released 13 cycles after the ABORT write in every phase tried, including every cycle of a capture window, with dom_se low for two edges before reset. ATE half: top-level test ate_abort, ABORT and STOP in the start-code wait, a mask load, a warm-up, a shift and across a capture window (an ABORT completing 1 to 11 edges after dom_se falls, including between the launch and capture pulses) with clk_tst at 32 MHz, all within 24 cycles. ate_abort_parked parks clk_tst 1 and 30 cycles before the abort. The parked and stopping cases are R18.
    * - R9
      - CYCLES counted from the synchronizer output while the limit is measured at
        the ports, so every session was off by the synchronizer depth. An ATE abort
@@ -94,7 +95,7 @@ it.
      - medium
      - COMP_CFG refuses K below K_MIN. An overrun holds the framer and ends the
        session through the abort path.
-     - K_MIN was first 12 + ceil(W / 2). The measured round trip (the framer's synchronizers in make test-unit-ate, the two clock switches of W + 14 to W + 18 clk_sys cycles in make test-unit-occ) did not fit it, so K_MIN is 20 + ceil(W / 2). Top-level tests tap_comp_status (K_MIN for six capture trains against the formula), ate_refused (K below K_MIN refused with K_SMALL) and ate_overrun (clk_tst at 80 MHz with K = K_MIN: OVERRUN, the abort path, and no shift pulse after those of pattern 0).
+     - K_MIN was first 12 + ceil(W / 2). The measured round trip (the framer's synchronizers in make test-unit-ate, the two clock switches of W + 14 to W + 18 clk_sys cycles in make test-unit-occ) did not fit it, so K_MIN is 20 + ceil(W / 2). Top-level tests tap_comp_status (K_MIN for six capture trains against the formula), ate_refused (K below K_MIN refused with K_SMALL) and ate_overrun (clk_tst at about 60 MHz, above the specified range, with K = K_MIN: OVERRUN, the abort path, and no shift pulse after those of pattern 0).
    * - R11
      - The phase-shifter separation was sized for 256 patterns, while RUN accepts
        32 x 1024, which takes 4,920,000 PRPG steps.
@@ -111,8 +112,10 @@ it.
      - The forced deselect of a stopped tester clock could cut a runt if the clock
        restarted at that moment.
      - medium
-     - The tester parks clk_tst low and does not restart it while an ATE session
-       ends. The forced deselect is used only on that path.
+     - The tester parks clk_tst low and, once stopped, keeps it stopped for at
+       least 8 clk_sys periods, so the forced deselect happens while the clock is
+       parked. The forced deselect is used only when the clock controller leaves
+       clk_tst.
      - wtn_occ unit bench, tester_park tests: forced deselect with clk_tst parked, no runt on any dom_clk. Top-level tests ate_clock_stop and ate_abort_parked park clk_tst in and at the end of ATE sessions, and every dom_clk high phase equals a clk_sys or clk_tst half period with no shorter low phase.
    * - R14
      - In the vehicle tck and clk_tst never run, so synchronous resets leave the
@@ -129,9 +132,10 @@ it.
        at once, while the domain still held scan data that its synchronous reset
        had not yet cleared.
      - high
-     - Those outputs reset to asserted and are released at edge r + 10, after
-       eight reset-settle pulses on clk_sys, with dom_rst_n still asserted.
-     - Top-level test reset_session: outputs asserted during the reset, isolation cleared at r + 10 and dom_rst_n at r + 26.
+     - Those outputs reset to asserted. Test mode and bypass are released at edge
+       r + 10, after eight reset-settle pulses on clk_sys, and isolation and hold
+       at r + 11 (R23), with dom_rst_n still asserted.
+     - Top-level test reset_session: outputs asserted during the reset, test mode and bypass cleared at r + 10, isolation at r + 11 and dom_rst_n at r + 27.
    * - R16
      - After a forced deselect of a parked tester clock, the tester-side mux
        enable stayed set, and a restarted clk_tst merged pulses into the
@@ -147,3 +151,61 @@ it.
      - high
      - QACTIVE is a level, acted on in every owned cycle including the first.
      - Top-level test qch_wake: QACTIVE raised together with the accept aborts at the first owned edge.
+   * - R18
+     - An ABORT with clk_tst parked just before it, or stopping just after it,
+       waited for a 16-cycle stopped-clock detector sized for a 4 MHz tester
+       clock, so isolation was released 26 to 33 cycles after the ABORT write
+       (limit 24).
+     - high
+     - A running clk_tst must be 24 to 32 MHz in an ATE session. The detector
+       counts from the last tester edge at all times and takes the clock for
+       stopped at the fourth clk_sys edge without one, so the switch to clk_sys
+       is complete by a + 12 and isolation is released by a + 23.
+     - wtn_occ unit bench, end_sweep: 24 and 32 MHz, parked before the end cause and stopping 0 to 20 edges after it, in shift, between shifts and in the switch back. Top-level tests ate_abort_parked and ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset and ate_end_jtag_reset (each end cause against every ATE phase, clk_tst at 32 and 24 MHz, parked, and stopping 0 to 20 cycles after the cause), measured at the ports.
+   * - R19
+     - A tester reset asserted while clk_tst was high and owned dom_clk reopened the
+       clk_sys gate before clk_tst fell, so both gate enables were open together
+       and dom_clk could carry a merged pulse.
+     - high
+     - A tester reset no longer lifts the forced-deselect block, because its
+       synchronized copy in clk_sys lags the reset, and the clock range of R18
+       bounds the high phase.
+     - make formal, wtn_fv_clk_mux tasks fast, slow and tester_reset_slow (abc pdr, unbounded), with the gates exclusive, every output phase whole and no merged pulse. The previous mux fails tester_reset_slow under the same clock model.
+   * - R20
+     - A source reset shorter than four source edges, with a destination up to four
+       times slower, let wtn_sync_handshake take a new word before the cut word's
+       delivery had reached the source, so that word was lost.
+     - high
+     - The source holds every reset internally for four of its own edges, the
+       largest clock ratio at which the block uses the wrapper.
+     - make formal, wtn_fv_sync_handshake tasks short_reset_slow_dst and async_reset_slow_dst.
+   * - R21
+     - A trst_n pulse shorter than a clk_sys period reset the TAP asynchronously
+       but could be missed by the system domain, so a running ATE session went on.
+     - high
+     - wtn_rst_sync with CATCH_PULSES catches the pulse in two flops set
+       asynchronously and releases it through two plain stages. The rst_tst_n
+       synchronizers of the ATE framer have the same catch.
+     - wtn_tap unit bench, trst_pulse: pulses of 1 ns, 5 ns and 7.8 ns with tck running and parked, every one seen. Top-level test ate_trst_short ends an ATE shift by such pulses within the abort limit.
+   * - R22
+     - wtn_sync_pulse swallowed an event sent within two destination edges of the
+       end of a destination reset.
+     - medium
+     - The synchronizer and edge detect follow the toggle through every reset and
+       a destination reset only masks the output.
+     - wtn_sync unit bench, pulse_after_reset (events in the first destination cycles after each reset, clk_tst at 24 MHz and tck), and make formal, wtn_fv_sync_pulse.
+   * - R23
+     - Isolation, hold, test mode and bypass switched at one edge, so a domain
+       output could glitch through an isolation cell whose clamp switched in the
+       cycle in which test mode and the memory bypass changed.
+     - medium
+     - Isolation and hold are set one edge before test mode and bypass and cleared
+       one edge after, with dom_rst_n asserted, on entry, exit, abort and after a
+       system reset. K_exit grows by one to 11 + RESET_HOLD.
+     - Bound checker wtn_xctl_chk in every simulation, the wtn_seq unit bench's ordering check over its whole trace, and the top-level monitor's port-level ordering check at every edge of every top-level test. reset_session adds a reset while idle.
+   * - R24
+     - wtn_tap kept a COMP_CFG register that nothing read.
+     - low
+     - Removed with the ended synchronizer that only fed it. COMP_CFG has no
+       update stage, and every update sends the word of its own scan.
+     - make lint with no waiver for it, and the wtn_tap unit bench.

@@ -83,8 +83,11 @@ irq                   out    1      clk_sys     Interrupt, OR of IRQ_STATUS and 
 ====================  =====  =====  ==========  ==============================================
 
 In an ATE session a running clk_tst must be between 24 MHz and 32 MHz, and a
-stopped clk_tst must be parked low. It may stop and restart at any point of a
-session, for any time. Outside ATE sessions clk_tst is not used.
+stopped clk_tst must be parked low. It may stop at any point of a session and
+restart after at least 8 clk_sys periods (125 ns). A shorter stop could restart
+the clock just as the clock controller takes it for stopped and forces the
+switch to clk_sys, which can shorten a tester pulse. Outside ATE sessions
+clk_tst is not used.
 
 dom_si and dom_so are timed by clk_sys in LBIST and by clk_tst in ATE sessions.
 Chain i is dom_si[i] to dom_so[i]. The domain's flip-flops are assigned to the
@@ -678,8 +681,10 @@ update with STOP set ends a running ATE session through the abort path and is
 otherwise ignored, START included. An update with START set and STOP clear is
 a start request. It is refused, with COMP_STATUS.REFUSED set, while STATUS.BUSY
 or STATUS.DIAG_PENDING is set, during the reset lockout, while an OTP transfer
-is open, when CHAIN_LEN is 0 or above 150 or PATTERNS is 0, and when K is below
-K_MIN, which also sets COMP_STATUS.K_SMALL. A refusal changes nothing else.
+is open, when CHAIN_LEN is 0 or above 150 or PATTERNS is 0, when a PULSES field of
+CFG_CAPTURE is 0 or above 4, and when K is below K_MIN, which also sets
+COMP_STATUS.K_SMALL. GROUP_MASK 0xF is accepted in an ATE session, whose capture
+windows then carry no pulse. A refusal changes nothing else.
 
 A refused request sets REFUSED and writes K_SMALL with whether its K was below
 K_MIN, so both describe the last start request. A start request that arrives
@@ -724,26 +729,25 @@ timeout end an ATE session as they end an LBIST session. PREDICT stays 0 in
 every case. Once the framer's final unload has started the end, a later abort
 source changes nothing.
 
-At the end the clock controller first returns dom_clk to clk_sys. With clk_tst
-parked the stopped-clock detector forces the switch after 16 clk_sys cycles
-without a tester edge. No dom_clk pulses while the clock controller switches in
-either direction, and at least one tester period separates the last pulse of
-one clock from the first pulse of the other. With clk_tst running at 32 MHz the
-switch to clk_sys is complete no later than 9 edges after the edge a that
-samples the end cause, so an ABORT releases isolation no later than a + 19.
-With clk_tst stopped the switch is complete no later than 20 edges after the
-last tester edge. A clock that stops just after the end cause leaves the switch
-incomplete until a + 23, and isolation is then released up to 33 cycles after
-the ABORT write, above the specification's limit of 24 cycles. These switch
-times are measured by make test-unit-occ. Edge x0 of the exit is the first
-edge after the switch is complete, and never earlier than a + 2 for an end through the abort path, so
-an abort in a capture window, where dom_clk is already on clk_sys, has
-x0 = a + 2. From x0 on the exit timeline of an LBIST session applies, up
-to qreq_n rising at E = x0 + 11 + RESET_HOLD. CYCLES counts from edge 0 to E as
-in LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and
-the ended event is sent, which clears COMP_CFG.START in the JTAG domain and
-resets the framer. A refused request also clears START. STATUS.PASS is never
-set by an ATE session, because the tester judges the responses.
+At the end the clock controller first returns dom_clk to clk_sys. No dom_clk
+pulses while the clock controller switches in either direction, and at least two
+clk_sys periods separate the last pulse of one clock from the first pulse of the
+other. Let a be the edge that samples the end cause. While clk_tst runs, the
+switch to clk_sys is complete no later than a + 11. A stopped clk_tst is
+detected by the clock controller, which then forces the switch. With r the first
+clk_sys edge after the last rising edge of clk_tst, a forced switch is complete
+no later than r + 8. A clock parked before the end cause, or stopping at any
+point of the switch, therefore leaves the switch complete no later than a + 12.
+The switch times are checked by make test-unit-occ (end_sweep). Edge x0 of the
+exit is the edge at which the switch is complete, and never earlier than a + 2
+for an end through the abort path, so an abort in a capture window, where
+dom_clk is already on clk_sys, has x0 = a + 2. From x0 on the exit timeline of
+an LBIST session applies, up to qreq_n rising at E = x0 + 11 + RESET_HOLD, so
+isolation is released no later than a + 23. CYCLES counts from edge 0 to E as in
+LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and the
+ended event is sent, which resets the framer. A refused request also sends
+it. STATUS.PASS is never set by an ATE session, because the tester judges the
+responses.
 
 
 Framing
@@ -807,8 +811,8 @@ Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, no
 
 After period PATTERNS, which has the final unload and no capture, the session
 ends through the exit sequence. Every end of an ATE session sends an 'ended'
-event from the system domain that clears START and resets the framer, so a
-request is never taken twice. If clk_tst stops, the tester-domain logic holds
+event from the system domain that resets the framer. A request is never taken
+twice, because every Update-DR of COMP_CFG is delivered at most once. If clk_tst stops, the tester-domain logic holds
 its state and resumes on the next edge. The tester must park clk_tst low when it
 stops it.
 
@@ -885,10 +889,9 @@ COMP_STATUS is loaded by every capture that comes 16 or more tck cycles after
 it, with clk_sys at 64 MHz and tck at 16 MHz. Both figures are checked by make
 test-unit-tap.
 
-The ended event of the system domain reaches the tck domain through a pulse
-synchronizer and clears COMP_CFG.START. An update taken at the same edge wins.
-Because every update sends the word shifted in by its own scan, START has no
-further effect in the JTAG domain.
+COMP_CFG has no update stage. Every update sends the word shifted in by its
+own scan, so START and STOP act only through the update that carries them, and
+the ended event of the system domain does not reach the JTAG domain.
 
 Register network transfers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -937,14 +940,16 @@ outputs take the values listed below no later than the third clk_sys edge that s
 rst_sys_n low, and keep them until the two-stage synchronizer has released the
 system domain. The dom_clk outputs run from the fourth such edge when the clock
 mux was on clk_sys. At power-up the mux state is unknown, so they may need up to
-8 edges, and rst_tst_n must be asserted together with rst_sys_n at power-up,
-because a tester half that powers up selected with clk_tst parked would
-otherwise hold the mux until the system reset ends. When the mux was on
-clk_tst, the dom_clk outputs run on clk_sys from the twelfth such edge at the
-latest with clk_tst running at 32 MHz, and with clk_tst parked from the fourth
-such edge or the 20th edge after the last tester edge, whichever is later
-(make test-unit-occ). The stopped-clock detector is reset only with the tester
-domain, so it keeps counting through a system reset. The values are:
+8 edges (make formal, wtn_fv_clk_mux), and rst_tst_n must be asserted together
+with rst_sys_n at power-up, because a tester half that powers up selected with
+clk_tst parked would otherwise hold the mux until the system reset ends. When
+the mux was on clk_tst, the dom_clk outputs run on clk_sys from the fourteenth
+such edge at the latest with clk_tst running, and with clk_tst parked from the
+fourth such edge or edge r + 8, whichever is later, where r is the first
+clk_sys edge after the last rising edge of clk_tst (make test-unit-occ,
+reset_tester). The
+stopped-clock detector is reset only with the tester domain, so it keeps
+counting through a system reset. The values are:
 
 * dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
 * dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data
@@ -962,6 +967,13 @@ transfers complete again from edge r + 2. Commands are refused (PHASE = LOCKOUT)
 until dom_rst_n has been set, the synchronized qaccept_n is 1 and the
 synchronized qdeny is 0. All registers take their reset values.
 
+A COMP_CFG update taken while the system domain is in reset is not dropped and
+does not set the dropped-update flag. Its word waits in the handshake and is
+delivered once the synchronized system reset has been released, so it reaches
+the sequencer in the reset lockout. There a START is refused with
+COMP_STATUS.REFUSED, and a STOP is ignored because no session runs. A JTAG
+reset during the wait tears the word, which is then not delivered.
+
 Tester domain
 ^^^^^^^^^^^^^
 
@@ -978,19 +990,35 @@ reset the framer waits for ENTERED to be low before it can be armed again, so a
 start code sent while the interrupted session ends is ignored, and the next
 session is started as usual.
 
+Like trst_n, every rst_tst_n pulse reaches the system domain, also one shorter
+than a clk_sys period, because the synchronizers of rst_tst_n in both domains
+catch it asynchronously and pass it on through two stages. A running ATE
+session then ends through the abort path. The synchronized copies are asserted
+for at least one cycle and released at the fourth edge of their clock after
+rst_tst_n rises, and the clk_tst copy changes only while clk_tst runs.
+
 JTAG domain
 ^^^^^^^^^^^
 
-trst_n low, or the TAP reaching Test-Logic-Reset, selects IDCODE, clears
-COMP_CFG and closes every SIB. tdo_en is 0. A running ATE session ends through
+trst_n low, or the TAP reaching Test-Logic-Reset, selects IDCODE, clears the
+dropped-update flag of COMP_CFG and closes every SIB. tdo_en is 0. A running ATE session ends through
 the abort path. An LBIST session is not affected. A transfer to the system
 domain that is torn by the reset is not delivered.
 
-trst_n resets the TAP controller, the instruction register, COMP_CFG, tdo_en,
-the SIBs, the segments and the requests of the COMP_CFG and network handshakes
-asynchronously, so they are cleared while tck is stopped. Test-Logic-Reset reached through tms clears them at the tck edge
-that enters it. The system domain sees the JTAG reset through a two-stage
-synchronizer and takes no COMP_CFG request while it is asserted. A word in
+trst_n resets the TAP controller, the instruction register, the dropped-update
+flag, tdo_en, the SIBs, the segments and the requests of the COMP_CFG and
+network handshakes asynchronously, so they are cleared while tck is stopped.
+Test-Logic-Reset reached through tms clears them at the tck edge that enters
+it.
+
+Every trst_n pulse that resets the TAP reaches the system domain, also one
+shorter than a clk_sys period with tck running, and a running ATE session then
+ends through the abort path. The system domain catches the JTAG reset
+asynchronously and passes it on through two clk_sys stages, so its
+synchronized JTAG reset rises and falls on clk_sys edges. It is asserted from
+the second or third edge after the TAP is reset, for at least one cycle, and
+released at the fourth edge after the TAP leaves Test-Logic-Reset. The system
+domain takes no COMP_CFG or network request while it is asserted. A word in
 flight when the reset comes is delivered whole or not at all, never twice. The
 reset also clears the tck-side copy of COMP_STATUS and restarts its refresh, so
 the first Capture-DR of COMP_CFG after the reset, which follows an instruction

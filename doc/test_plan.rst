@@ -30,7 +30,8 @@ fault coverage    make faultcov               Stuck-at and launch-on-capture tra
                                               of the core under test over 8,192 PRPG patterns.
 wtn_occ           make test-unit-occ          Pulses per group, phases, trains, masks, stop, mux
                                               switching, parked and restarted tester clock, a
-                                              4 MHz tester clock, the stopped-clock threshold.
+                                              24 MHz tester clock, the stopped-clock threshold,
+                                              the end-cause sweep (end_sweep).
 wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl against the edge-exact
                                               timeline, PREDICT, refusals, aborts, Q-Channel.
 wtn_gold          make test-unit-gold         Record order and addresses, CRC, retries, PREADY
@@ -121,6 +122,18 @@ diag_buffer      DIAG_DATA refused while a session runs, every row against the
 watchdog         The sequencer's shift counter held by a testbench force in
                  window 0: the watchdog exit starts at PREDICT + 3, ERR =
                  WATCHDOG, FAULT.INF, then the abort-path exit edge by edge.
+capture_trains   One RUN_SLICE of 16 patterns at C = 150 for each capture
+                 case: every group mask from 0 to 14 with the groups pulsing
+                 together and staggered, and every group with trains of 1
+                 to 4 pulses. The MISR equals the model's signature, PASS,
+                 CYCLES, PREDICT and the model's PREDICT equal, the timeline
+                 edge by edge, and P capture windows with P x n_g pulses on
+                 each unmasked group and none on a masked one.
+capture_refused  GROUP_MASK 0xF, PULSES 0, 5, 9 and 15 (also on a masked
+                 group), PATS 24 and a KEYON slice below the prefetch budget,
+                 each refused by the model: PSLVERR, ERR = CFG, IRQ_STATUS.ERR,
+                 PREDICT and CYCLES 0, no quiesce request and no OTP read.
+                 Then one capture case runs against the model.
 ===============  ==============================================================
 
 ATE and TAP tests
@@ -186,6 +199,53 @@ ate_tst_reset         rst_tst_n in a shift: ate_so 0, the end through the abort
 ate_jtag_reset        trst_n and Test-Logic-Reset by tms in a shift end the
                       session through the abort path. An LBIST session with a
                       trst_n pulse in it keeps its timeline.
+capture_ate_masked    GROUP_MASK 0xF, which the ATE start does not check: the
+                      start at K_MIN + 4 is accepted, COMP_STATUS.K_MIN is
+                      that of T = 0, and the session of 12 patterns ends
+                      normally with only full shift pulses at the tester
+                      edges.
+ate_end_abort         ABORT in the start-code wait, a mask load, a warm-up, a
+                      shift and a capture window of a session with C = 4,
+                      with clk_tst at 32 MHz, at 24 MHz, parked 24 cycles
+                      before, and stopping 0 to 20 clk_sys cycles after the
+                      ABORT. The exit from x0 = a + 2 or later is compared
+                      edge by edge at the ports up to qreq_n and dom_rst_n
+                      rising at E, with nine pulses of every dom_clk in reset
+                      before isolation is released at most 24 cycles after
+                      the ABORT write, ABORTED, ENDED, one quiesce.
+ate_end_stop          The same sweep with STOP through COMP_CFG.
+ate_end_wake,         QACTIVE with WAKE_ABORT, a tester reset (rst_tst_n low
+ate_end_tst_reset,    for 6 clk_sys cycles) and a JTAG reset (trst_n low for
+ate_end_jtag_reset    two tck cycles) in a shift and a capture window, with
+                      clk_tst at 32 MHz and stopping 0 to 20 cycles after the
+                      cause, with the checks of ate_end_abort. For the resets
+                      a is the first clk_sys edge after the assertion.
+ate_watchdog          clk_tst parked before the request, so the switch to
+                      clk_tst never completes, and parked in a capture window,
+                      so the switch back never completes: the ATE watchdog
+                      ends the session 256 edges after edge 3 or after the
+                      capture request, ERR = WATCHDOG, FAULT.INF, ABORTED.
+ate_qactive           QACTIVE with WAKE_ABORT rising with the accept, in a
+                      shift and in a capture window, and without WAKE_ABORT in
+                      a shift: WAKE_SEEN and the normal end.
+ate_trst_short        trst_n pulses of 1 ns, 5 ns and half a clk_sys period in
+                      a shift, with tck running and static: the end through
+                      the abort path within the limit, IDCODE selected.
+ate_jtag_torn         trst_n 0 to 3 tck half periods after the edge that
+                      takes an Update-DR of COMP_CFG with START and of a
+                      RUN_SLICE through SIB0: one session or none, never two,
+                      and segments capturing 0 afterwards.
+ate_reset_first       A START and a STOP whose update is taken from 9 cycles
+                      before to 18 after the end of a system reset: no
+                      quiesce, no dropped update, REFUSED for a START taken
+                      from edge r + 2 on, and a later START runs once. A
+                      start code from the first tester edge after a system
+                      reset is ignored. A start code, a STOP and a START in
+                      the first cycles after a tester reset that ends a
+                      session, and a capture request in the first cycles
+                      after a JTAG reset: one end through the abort path, no
+                      shift pulse after the tester reset, REFUSED only for
+                      the START.
 net_sibs              IJTAG_ACCESS with each SIB opened and closed alone, in
                       pairs and all four: a marker shifted behind every scan
                       gives 4 bits plus 46 for each SIB open at the start of
@@ -229,6 +289,77 @@ net_trst              With tck static, trst_n held low from power-up and then
                       cycle after trst_n ends reads IDCODE.
 ====================  =========================================================
 
+Constrained-random tests
+------------------------
+
+dv/model/gen_random_case.py draws one session from a seed and writes its case
+folder with the model's expectations, and the testbench reads it. The LBIST draw
+covers RUN in SLICE mode, RUN in KEYON mode with 1 to 4 slices and RUN_SLICE in
+either mode, CHAIN_LEN 1 to 150, PATS in steps of 16, the capture trains, group
+mask and stagger, STOP_ON_FAIL, RESET_HOLD 1 to 255, the Q-Channel retries and
+wait, CFG_QTIMEOUT, the OTP base, retries, PREADY_TIMEOUT and wait states,
+CFG_DIAG, IRQ_EN, the device's answer delays, and up to 40 masked chains in each
+seed record besides the X chains. A configuration that RUN would refuse is drawn
+again. The first session of a seed stays under 24,000 cycles, and below 150
+shifts a seed simulates at most 64 patterns in the model, which then steps one
+pattern at a time.
+
+Every LBIST seed has at most one disturbance, number n mod 10 of the table
+below for seed n, so that any ten seeds in a row have each of them once. The
+defect seeds 9, 29, 49 and so on always have diagnosis enabled, the others in
+about 40 percent of the draws. The outcome of a disturbance is computed by the
+generator from the model's undisturbed session and the abort table, Q-Channel,
+OTP record and reset rules. An abort or a wake abort gets one expected outcome
+for every abort edge from 3 before to 12 after the planned one, and the test
+looks up the edge it measured.
+
+=========================  ==========================================================
+Disturbance                Stimulus
+=========================  ==========================================================
+none                       The session as drawn.
+abort                      An ABORT write planned to complete at a random edge from
+                           edge 3 to edge E + 7.
+wake_abort                 QACTIVE raised at a random edge with WAKE_ABORT set.
+wake_seen                  QACTIVE raised during the slices with WAKE_ABORT clear.
+deny                       1 to RETRIES + 2 denials before the accept.
+otp_retry                  PSLVERR or a corrupt word on 1 to RETRIES reads of a random
+                           word of one slice's seed or final record.
+otp_fatal                  A bad CRC or a zero seed in one slice's record set.
+reset                      A system reset at a random edge of the session, then the
+                           session again.
+locked                     A write to a CFG register or ATE_MASK while BUSY.
+defect                     The stuck-at or slow-to-rise testbench defect, from edge 3
+                           to x0 of each session.
+=========================  ==========================================================
+
+=================  ==============================================================
+Test               Checks
+=================  ==============================================================
+random_lbist_<n>   PREDICT at the command against the model. At the end PREDICT,
+                   CYCLES and the port count equal the expected length, the
+                   timeline and capture windows edge by edge, isolation released
+                   within 24 cycles of an abort, irq at edge E, STATUS in the
+                   held release and after it, FAIL_MAP, ERR, FAULT and the fault
+                   lines, fault_det within 8 cycles of the first failing
+                   slice's last shift, IRQ_STATUS and irq, and the MISR against
+                   the last slice's model signature when every slice ran. A
+                   refused write changes nothing, and a retried word is read
+                   once more than it failed. After a system reset, the release
+                   edges, STATUS and the cleared registers. A failing slice
+                   with diagnosis enabled is followed into its diagnostic
+                   session: PREDICT, CYCLES, timeline, DIAG, IRQ_STATUS and all
+                   capture buffer rows against the model.
+random_ate_<n>     One session of gen_ate_case.py with a random CFG_CAPTURE,
+                   CHAIN_LEN, WARMUP, K from K_MIN to K_MIN + 16, 2 to 6
+                   patterns, pattern mask words of every mode, a random static
+                   ATE_MASK and random cubes, with clk_tst between 24 and 32 MHz
+                   and parked once at a random stream line, checked as in
+                   ate_session_basic.
+=================  ==============================================================
+
+make test-top runs seeds 1 to 20 of random_lbist and 1 to 4 of random_ate.
+make test-top-random SEEDS=n ATE_SEEDS=m runs seeds 1 to n and 1 to m.
+
 Cover points
 ------------
 
@@ -240,7 +371,8 @@ reached it (see Coverage).
 * Abort in each phase, and between the launch and capture pulses (abort_phases,
   abort_capture, unit seq abort_phases).
 * Capture trains of 1 to 4 pulses, every group mask, together and staggered
-  (unit occ capture_sweep).
+  (capture_trains, capture_ate_masked for GROUP_MASK 0xF, unit occ
+  capture_sweep).
 * A record retried, failed after the retries and timed out, each during the
   prefetch (otp_retry, otp_fatal, otp_pready, unit gold).
 * Denial then accept, and denial after every retry (qch_deny_retry,
@@ -249,7 +381,9 @@ reached it (see Coverage).
   pats_slices).
 * System reset in mid-session, in mid-handshake and with a RUN in the first
   cycle after it (reset_session, reset_handshake, unit seq reset).
-* The tester clock parked in mid-shift and restarted (unit occ tester_park).
+* The tester clock parked in mid-shift for longer than the 16 cycles of the
+  stopped-clock detector and restarted, with a shift pulse at the tester edges
+  before and after the park (ate_clock_stop, unit occ tester_park).
 * A diagnostic session that locates an interval, finds none, ends on a bad or
   late interval record, is aborted, and is dropped by a system reset while
   scheduled and while running (diag_defects, diag_no_fail, diag_otp,
@@ -272,7 +406,7 @@ Check                  Target          Measured    Measured by
 =====================  ==============  ==========  ===============
 Line points of rtl/    at least 90%    92.6%       make coverage
 Branch points of rtl/  at least 90%    98.7%       make coverage
-Cover statements       every one hit   32 of 49    make coverage
+Cover statements       every one hit   50 of 50    make coverage
 =====================  ==============  ==========  ===============
 
 Each line of dv/coverage/exclusions.txt names a file, the text of a source
@@ -284,20 +418,20 @@ point is excluded at present: the asynchronous-reset branches are reached by
 the tests, and the IHP macro branch of wtn_ram_1p is not compiled without
 WTN_IHP_MACROS, so it has no points.
 
-The 17 cover statements not hit are the capture trains of 1, 3 and 4 pulses
-and every group mask other than 0 and 4, which no top-level test uses. The
-line points that are not hit are mostly the case items of the register read
+capture_trains reaches the capture trains of 1 to 4 pulses and the group
+masks 0 to 14. GROUP_MASK 0xF is refused by RUN, and capture_ate_masked
+reaches it in an ATE session, whose start request does not check CFG_CAPTURE.
+The line points that are not hit are mostly the case items of the register read
 mux in wtn_acc_regs and of the segment decode in wtn_net. Both are functions
 that return from inside a case statement, and Verilator counts none of their
 items, not even the ID register that regs_reset reads and checks. This
 appears to be a limitation of the tool rather than a gap in the tests, but it
 has not been confirmed on a smaller design, so the points stay counted.
 
-The cover statements observe the design at the top level only, so the cases
-that only the unit benches drive are not counted: the tester clock parked in
-mid-shift (unit occ tester_park) has no cover statement, and the capture
-trains and group masks of unit occ capture_sweep count only where a top-level
-test uses them. Toggle coverage is not collected.
+The cover statements observe the design at the top level only, so cases that
+only the unit benches drive are not counted. The tester clock parked in
+mid-shift counts where ate_clock_stop parks it between two shift pulses.
+Toggle coverage is not collected.
 
 ATE encoding
 ------------
@@ -330,13 +464,14 @@ Formal
 ------
 
 make formal runs the SymbiYosys proofs of dv/formal with abc pdr, so every
-result is unbounded. Each proof reads one unit and a formal wrapper with
+result is unbounded, except the two marked bounded in the table, which are
+bounded model checks to the depth given there. Each proof reads one unit and a formal wrapper with
 read_slang. The clocks are free inputs under multiclock on, and a clock is
 assumed to change at least every so many solver steps, which sets the clock
 ratios below. Both sides are reset together at power-up, and afterwards every
 reset is free within the rule given for it. A proof that fails, ends in an
-error or has not finished after 600 s counts as failed. The target prints
-'N passed, N failed' and took 65 s on 4 cores. Only a counterexample of a
+error or has not finished after 1,200 s counts as failed. The target runs
+four proofs at a time and prints 'N passed, N failed'. Only a counterexample of a
 proof listed in dv/known_issues.txt is reported as a known failure.
 
 Steps are solver steps, in which any clock can change. A clock that changes at
@@ -346,38 +481,84 @@ least once every n steps has a period of at most 2n steps.
 Proof                  Properties                            Environment                        Result
 =====================  ====================================  =================================  ==========
 wtn_fv_sync_handshake  No word delivered twice or without    dst_clk 1 to 7 times faster than   proved
-async_reset            an accept, every word delivered       src_clk, source reset asynchronous
-                       equal to the word accepted, a word    and of any length, destination
-                       owed delivered within 100 steps of    reset free.
+async_reset            an accept, every word delivered       src_clk, source reset
+                       equal to the word accepted, a word    asynchronous and of any length,
+                       owed delivered within 100 steps of    destination reset free.
                        its accept or the last reset. A
                        source reset makes the word in
                        flight optional, never torn.
 wtn_fv_sync_handshake  As above.                             dst_clk 1 to 4 times slower,       proved
 sync_reset                                                   synchronous source reset held for
                                                              at least 4 source edges.
-wtn_fv_sync_handshake  As above.                             As above, source reset of 1 edge.  fails,
-short_reset_slow_dst                                                                            known
-wtn_fv_clk_mux fast    The two gate latches never hold an    clk_b period 1 to 4 clk_a          proved
-                       open enable together. With sel_b low  periods, parked low only.
-                       and clk_b running, the clk_a gate     force_a raised after 32 steps
-                       opens within 60 steps.                with clk_b parked. Tester reset
-                                                             free.
-wtn_fv_clk_mux slow    As above.                             clk_b period up to 8 clk_a         proved
-                                                             periods, tester reset only at
-                                                             power-up.
-wtn_fv_clk_mux         As above.                             clk_b period up to 8 clk_a         fails,
-tester_reset_slow                                            periods, tester reset free.        known
+wtn_fv_sync_handshake  As above.                             As above, source reset of any      proved
+short_reset_slow_dst                                         length down to 1 edge.
+wtn_fv_sync_handshake  As above.                             dst_clk 1 to 4 times slower,       proved
+async_reset_slow_dst                                         source reset asynchronous and of
+                                                             any length.
+wtn_fv_clk_mux fast    The two gate latches never hold an    clk_sys half period 2 steps,       proved
+                       open enable together, no output       clk_tst half period 4 steps
+                       phase is shorter than a clk_sys half  (32 MHz) or parked low. Tester
+                       period, no high phase is longer than  reset free.
+                       the longest clk_tst half period, and
+                       with both resets held from power-up
+                       clk_sys owns the output from the
+                       fifth edge.
+wtn_fv_clk_mux slow    As above.                             clk_tst half period 4 to 6 steps   proved
+                                                             (32 to 21.3 MHz) or parked low,
+                                                             tester reset only at power-up.
+wtn_fv_clk_mux         As above.                             As above, tester reset free.       proved
+tester_reset_slow
 wtn_fv_sync_pulse      Never more destination pulses than    Clock periods within 3:1 of each   proved
                        source pulses, at most two in         other. Source pulses spaced by at
-                       flight, the oldest delivered within   least two destination edges, the
-                       24 steps.                             first two destination edges after
-                                                             the reset.
+                       flight, the oldest delivered within   least two destination edges.
+                       24 steps, also an event sent just     Destination resets at any time
+                       after a destination reset.            with no event sent during one.
+                                                             Source reset at power-up only.
 wtn_fv_tap             State equal to a reference 1149.1     tck free, trst_n asserted at       proved
-                       controller written in the wrapper,    power-up and free afterwards.
-                       tap_reset in Test-Logic-Reset only,
-                       tdo_en only in Shift-IR and Shift-DR,
-                       the network strobes, and trst_n low
+                       controller from the testbench         power-up and free afterwards.
+                       package, tap_reset in
+                       Test-Logic-Reset only, tdo_en only
+                       in Shift-IR and Shift-DR, the
+                       network strobes, and trst_n low
                        forcing Test-Logic-Reset at once.
+wtn_fv_occ train       Every capture train gives each        One clk_sys, with the dom_clk      proved to
+                       unmasked group its PULSES count, in   gates and the mux replaced by      24 edges
+                       the cycles t >= T - n_g when the      stand-ins that pass each enable    (bounded)
+                       groups pulse together and in the      to the next edge. Any valid
+                       order 0 to 3 when staggered, a        CFG_CAPTURE, held. A capture only
+                       masked group none, and no pulse       with no train busy, no shift or
+                       after a stop strobe.                  functional clock during a train,
+                                                             reset free.
+wtn_fv_occ switch      Every dom_clk level lasts at least    clk_sys half period 2 steps,       proved
+                       one clk_sys half period, also at a    clk_tst half period 4 or 5 steps
+                       switch between the two clocks.        (32 to 24 MHz) or parked low.
+                                                             Source select, tester pulses and
+                                                             system reset free, tester reset
+                                                             at power-up only.
+wtn_fv_occ             As above.                             As above, tester reset free.       proved
+switch_tester_reset
+wtn_fv_qch prove       qreq_n never rises before an answer   wtn_qch with wtn_xctl. A           proved
+                       was seen at the port and never falls  Q-Channel device that is reset
+                       while qaccept_n is low or qdeny is    with rst_sys_n, which is held low
+                       high. Isolation and hold are set one  for at least 4 edges. Free
+                       edge before test mode and bypass and  request, cancel and exit strobes.
+                       cleared one edge after, only while    QTIMEOUT up to 6, RETRY_WAIT up
+                       dom_rst_n is asserted. dom_rst_n and  to 3, RESET_HOLD 1 to 4, held.
+                       qreq_n rise only with isolation
+                       released, and a cancelled request
+                       never isolates the domain.
+wtn_fv_seq_abort bmc   An APB ABORT releases isolation no    wtn_seq, wtn_qch and wtn_xctl in   proved to
+                       later than 13 edges after its write   LBIST sessions. CHAIN_LEN 1 or 2,  80 edges
+                       completes (limit 24).                 PATS 16, up to 2 slices, the       (bounded)
+                                                             Q-Channel device above. OTP,
+                                                             MISR, clock and diagnosis answers
+                                                             free.
+wtn_fv_mask            Two wtn_misr copies behind one        Mask loads, unload and boundary    proved
+                       wtn_xctl, whose dom_so differ only    strobes and reset free.
+                       on chains the current chain mask
+                       excludes, have equal compactor
+                       output, capture-buffer feed,
+                       signature and compare results.
 =====================  ====================================  =================================  ==========
 
 Every property also runs in Verilator as concurrent SVA in the unit's bound
@@ -390,6 +571,35 @@ a_tdo_en_shift and a_trst_clears in wtn_tap_chk (make test-unit-tap). The
 simulation twins bound time in cycles of one clock rather than in solver
 steps, and the pulse twin counts a pulse lost at a reset once, so it catches
 only a second loss.
+
+The proofs wtn_fv_occ train, wtn_fv_qch, wtn_fv_seq_abort and wtn_fv_mask have
+one clock, so a step there is one clk_sys edge. wtn_fv_occ train replaces the
+gates and the mux by stand-ins in dv/formal/wtn_fv_occ_gate.sv, so dom_clk
+holds the enables that the next clk_sys edge pulses, and the switch tasks check
+the real gates and mux without the train model. A capture train lasts at most
+16 cycles, so the 24 edges from power-up cover every train that starts at the
+first capture after the reset, together with any stop or reset strobe in it.
+The abort proof starts from the power-up reset, whose lockout lasts about 30
+edges, so every ABORT that completes by edge 66 is followed to its isolation
+release within the 80 edges. Such an ABORT is reached in every phase but
+SLICE_END, which needs a whole slice of 97 edges or more, and ATE, which is
+excluded. The cover tasks wtn_fv_seq_abort:cover and wtn_fv_qch:cover, which
+make formal does not run, show an ABORT in each of these phases and a
+Q-Channel denial, exit and second entry. The mask proof takes any chain mask
+through the mask load of wtn_xctl.
+
+These proofs have twins in their own bound checkers: a_train_pulse,
+a_high_length and a_low_length in wtn_occ_inv_chk, the Q-Channel and order
+properties under their formal names in wtn_qch_inv_chk, a_abort_figure and
+a_abort_limit in wtn_seq_inv_chk, and a_feed_masked and a_step_from_feed in
+wtn_mask_inv_chk. The occ twin counts the rising edges of each dom_clk and
+reads them at the falling clk_sys edge, and it measures the level lengths in
+simulated time against the measured clk_sys period. The abort twin checks APB
+ABORT writes outside ATE sessions. One simulation cannot compare two copies of
+the MISR, so the mask twin checks that the capture-buffer feed holds no bit of
+a chain masked at its unload and that every signature step is the compactor
+table applied to that feed. The twins were run in the top-level tests
+run_slice, abort_phases and abort_capture.
 
 The two failing proofs are listed in dv/known_issues.txt and show limits of the
 design, not of the proof. A handshake whose source reset lasts one source edge,
@@ -415,7 +625,29 @@ wtn_fv_sync_handshake  take only while delivering                  a_delivered_i
 wtn_fv_sync_pulse      dst_pulse on the toggle level               a_pulses_in_flight
 wtn_fv_sync_pulse      dst_armed never fills                       a_pulses_in_flight
 wtn_fv_tap             Exit2-DR with tms 0 goes to Pause-DR        a_state_table
+wtn_fv_occ train       together trains start at train cycle 0      a_train_pulse
+wtn_fv_occ train       masked groups kept on                       a_train_pulse
+wtn_fv_occ train       stop strobe ignored by the group enables    a_train_pulse
+wtn_fv_occ train       stagger offset counts masked groups         a_train_pulse
+wtn_fv_occ switch      clk_sys gate kept open while on clk_tst     a_level_length
+wtn_fv_qch             test mode set with isolation on entry       a_test_after_iso
+wtn_fv_qch             isolation released with test mode           a_iso_release_after_test
+wtn_fv_qch             qreq_n raised at the entry timeout          a_no_rise_unanswered
+wtn_fv_qch             domain reset released one step early        a_iso_release_in_reset
+wtn_fv_qch             entry after a cancel                        a_qreq_rise_released
+wtn_fv_seq_abort       isolation released two edges after test     a_abort_figure
+wtn_fv_seq_abort       abort not taken in a capture window         a_abort_figure
+wtn_fv_mask            dom_so taken without the chain mask         a_compactor_equal
+wtn_fv_mask            chain mask shifted by one chain             a_compactor_equal
 =====================  ==========================================  ========================
+
+Three deliberate test bugs in the clock path were not caught by
+a_level_length: the group gate latch replaced by an AND, the group enables no
+longer masked by their own side of the mux, and QUIET_EDGES of 1. A solver step
+is the finest time in the proof, and an enable that changes at a clk_sys edge
+changes in the same step as the clock, so a glitch shorter than a step cannot
+be seen. At clk_tst periods of 2 to 2.67 clk_sys periods QUIET_EDGES of 1 did
+not shorten a level, and wtn_fv_clk_mux catches it as overlapping gates.
 
 Mutants
 -------
@@ -435,7 +667,5 @@ The top-level net tests place an APB transfer only relative to the tck edge of
 an Update-DR, so they cannot tell which offset puts the network access in the
 same clk_sys cycle as the APB transfer. The write and command rows of the
 meeting table are checked to the cycle in the wtn_tap unit bench
-(net_meet_write, net_meet_cmd). The top-level
-ATE tests do not end a session by the ATE watchdog or by QACTIVE, which the
-wtn_seq unit bench does. The encoding figure is measured on the reference model,
+(net_meet_write, net_meet_cmd). The encoding figure is measured on the reference model,
 and the top-level ATE sessions use patterns encoded by it.

@@ -42,7 +42,7 @@ written by hand. The specification is doc/interface.rst.
 | Feature | State |
 |---|---|
 | LBIST sessions: RUN_SLICE, KEYON, slice load, shift and capture windows, PREDICT and CYCLES | built, tested at the top level |
-| ABORT in every phase, Q-Channel denial, retry, timeouts, wake abort, watchdog | built, tested at the top level |
+| ABORT in every phase, Q-Channel denial, retry, timeouts, wake abort, watchdog | built, tested at the top level, also in constrained-random sessions |
 | OTP record fetch and prefetch, CRC-32, retries, PREADY timeout, interval record stream | built, unit and top-level tests |
 | Clock controller: capture trains of 1 to 4 pulses, group mask, stagger, stop at a pulse boundary | built, unit and top-level tests |
 | Clock mux between clk_sys and clk_tst, tester pulses on request, stopped-clock escape | built, unit and top-level tests |
@@ -72,8 +72,9 @@ make lint     # Verilator -Wall and slang on rtl/wtn.f, with and without the che
 make elab     # Yosys: no unintended latch, loop, undriven or multiply driven net
 make test     # register header, reference models, core under test, unit and top-level tests
 make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
-make formal   # SymbiYosys proofs of the crossing wrappers, the clock mux and the TAP
+make formal   # SymbiYosys proofs of the crossing wrappers, the clock mux, the TAP and the block's invariants
 make coverage # line, branch and cover-point figures of the last tests built with COVERAGE=1
+make test-top-random SEEDS=200 ATE_SEEDS=40  # more constrained-random seeds than make test-top runs
 ```
 
 The CI entry is `.ci/run`, which installs the packages it uses and runs
@@ -88,26 +89,27 @@ Every figure below was measured by the make target named with it.
 
 | Figure | Measured | Limit | Target |
 |---|---|---|---|
-| One RUN_SLICE of 256 patterns at 150 shift and 6 capture cycles, QACCEPTn to QREQn | 40,121 cycles | 40,200 | make test-top (run_slice) |
-| KEYON session of 32 such slices | 1,282,911 cycles | 1,290,000 | make test-top (keyon) |
+| One RUN_SLICE of 256 patterns at 150 shift and 6 capture cycles, QACCEPTn to QREQn | 40,122 cycles | 40,200 | make test-top (run_slice) |
+| KEYON session of 32 such slices | 1,282,912 cycles | 1,290,000 | make test-top (keyon) |
 | Every LBIST and diagnostic session: port count equal to CYCLES, PREDICT and the model's PREDICT | yes, in every top-level test | equal | make test-top |
-| ABORT write to isolation release, every LBIST phase tried | 12 cycles | 24 | make test-top (abort_phases, abort_capture) |
-| ABORT write to isolation release in every ATE phase, clk_tst at 32 MHz | 12 to 18 cycles | 24 | make test-top (ate_abort) |
-| ABORT write to isolation release, clk_tst parked 1 cycle before the ABORT | 26 cycles | 24 | make test-top (ate_abort_parked), a miss |
-| Same, clk_tst stopping 0 to 4 cycles after the ABORT (worst case) | 33 cycles | 24 | make test-unit-occ, a miss |
+| ABORT write to isolation release, every LBIST phase tried | 13 cycles | 24 | make test-top (abort_phases, abort_capture, abort_early) |
+| End cause to isolation release in every ATE phase, clk_tst at 32 or 24 MHz, parked before, or stopping 0 to 20 cycles after the cause: ABORT, STOP, QACTIVE, tester reset, JTAG reset | at most 21, 24, 22, 18 and 23 cycles | 24 | make test-top (ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset, ate_end_jtag_reset) |
+| ABORT write to isolation release with clk_tst parked before it | 13 cycles (STOP 16 to 17) | 24 | make test-top (ate_abort_parked) |
+| dom_clk back on clk_sys after an ATE end cause, clk_tst running, parked or stopping at any point | by edge a + 12 | a + 12 (specification) | make test-unit-occ (end_sweep) |
 | Final unload to fault_det | 3 cycles | 8 | make test-top (slice_defects) |
-| Failing slice with diagnosis enabled: failing session and diagnostic session, each | 40,121 cycles, CYCLES = PREDICT | 40,200 | make test-top (diag_defects) |
-| KEYON of 32 slices with one failing slice, then its diagnostic session | 1,282,911 cycles | 1,290,000 | make test-top (diag_keyon) |
+| Failing slice with diagnosis enabled: failing session and diagnostic session, each | 40,122 cycles, CYCLES = PREDICT | 40,200 | make test-top (diag_defects) |
+| KEYON of 32 slices with one failing slice, then its diagnostic session | 1,282,912 cycles | 1,290,000 | make test-top (diag_keyon) |
 | Stuck-at coverage of the core under test, 8,192 patterns | 98.35% | at least 95% | make faultcov |
 | Launch-on-capture transition coverage, 8,192 patterns | 89.99% | at least 85% | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
+| Constrained-random sessions against the model, 20 LBIST and 4 ATE seeds | CI_RANDOM | all pass | make test-top (random_lbist_*, random_ate_*) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.6% | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.7% | at least 90% | make coverage |
-| Cover statements of the test plan hit | 32 of 49 | every one | make coverage, a miss |
-| Formal proofs (abc pdr, unbounded) | 6 proved, 2 known counterexamples | all proved | make formal |
-| Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | 27 killed, 1 equivalent, 2 waived | 30 of 30 | make mutants |
+| Line points of rtl/ reached by the tests | CI_LINE | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | CI_BRANCH | at least 90% | make coverage |
+| Cover statements of the test plan hit | CI_COVER | every one | make coverage |
+| Formal proofs | CI_FORMAL | all proved | make formal |
+| Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | CI_MUTANTS | 30 of 30 | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -115,6 +117,17 @@ unobserved. Faults on the scan-enable, reset and test-mode logic are not in
 the list, because the capture netlist ties those signals. The encoding figure
 at WARMUP = 4 is 95.5% on the same cubes; WARMUP = 7 is the smallest warm-up at
 which every decompressor stage holds free variables by the first shift.
+
+Two proofs of make formal are bounded: the capture trains of wtn_occ to 24
+clk_sys edges, and the ABORT to isolation release of wtn_seq with wtn_qch and
+wtn_xctl to 80 edges at CHAIN_LEN 1 or 2, 16 patterns and up to 2 slices, which
+does not reach an abort at a slice boundary. The others are unbounded. The
+STOP figure of the ATE row is counted from the first clk_sys edge after the tck
+edge that takes the update, one or two edges earlier than the specification's
+edge a, so against the specification it is at most 23.
+Outside CI, 200 LBIST seeds and 40 ATE seeds of make test-top-random passed
+except LBIST seed 142, whose failure was in the testbench monitor (see known
+issues).
 
 ## Synthesis and layout
 
@@ -151,16 +164,14 @@ not been run on the current RTL either.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- An ABORT with clk_tst parked just before it, or stopping just after it, takes 26 to 33 cycles to isolation release, above the specification's limit of 24. The clock must come back to clk_sys before the domain can be reset, and with no tester edge that waits for the 16-cycle stopped-clock detector, which cannot be shorter while a running clk_tst may be as slow as 4 MHz. With clk_tst running the figure is 12 to 18 cycles. The test ate_abort_parked fails for this reason.
-- make pnr has no macro placement or power grid for the capture-buffer RAM macros, so the current RTL has not been placed and routed. The last layout had 4 antenna violations after detailed routing that the flow's repair did not foresee.
-- 17 of the 49 cover statements are not hit at the top level: capture trains of 1, 3 and 4 pulses and every group mask other than 0 and 4, which only the wtn_occ unit bench drives. The tester clock parked in mid-shift has no cover statement.
-- wtn_sync_handshake with a destination slower than its source (the COMP_STATUS and network answer handshakes from clk_sys to tck) loses a word when a source reset shorter than four source edges cuts a word in flight and the source takes a new one at once. make formal shows the counterexample. The unit benches do not reach it.
-- wtn_clk_mux with clk_tst at about 10 MHz or slower: a tester reset asserted while clk_tst is high and owns dom_clk reopens the clk_sys gate before clk_tst falls, so both gate enables are open together and dom_clk can carry a merged pulse. make formal shows the counterexample. At 32 MHz the proof passes. At power-up with such a slow tester clock the mux needs up to 12 clk_sys edges of reset, more than the 8 the specification gives.
-- A pulse sent through wtn_sync_pulse within two destination edges of the end of a destination reset is swallowed. The specification does not state this spacing rule yet.
-- The top-level ATE tests do not end a session by the ATE watchdog or by QACTIVE; the wtn_seq unit bench does. No top-level test places a JTAG reset just after an Update-DR; the wtn_tap unit bench does.
-- COMP_CFG.START is cleared by the end of a session, but Capture-DR of COMP_CFG loads COMP_STATUS, so START cannot be read back. Tests check instead that no second quiesce follows.
-- A trst_n pulse shorter than one clk_sys period with tck running can be missed by the JTAG reset synchronizer, so a running ATE session may then not be aborted.
+- A COMP_CFG update taken within about ten clk_sys edges of the end of a system reset is dropped and flagged in the next Capture-DR, but not refused, although the specification has it wait for the end of the reset and be refused in the lockout (top-level test ate_reset_first fails). The COMP_CFG handshake reads as busy while its destination side is in reset. Letting it follow the real state through that reset broke the no-duplicate proof of wtn_sync_handshake, so the change was not kept. By reading, a network update in the same window is dropped the same way, and no test places one there.
+- wtn_sync_pulse has no reset on its toggle, synchronizer and edge detect, so that no reset of either side reads as an event. In two-state simulation and in silicon it settles within three destination edges, but a four-valued simulation started from X keeps it unknown until its first event.
+- A single-edge system reset at power-up leaves dom_test_mode and dom_mem_bypass unknown in a four-valued simulation until r + 10, because in reset they follow isolation.
+- A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
+- The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
+- The constrained-random tests draw no ABORT before edge 3, no disturbance during a diagnostic session, no PREADY hold, no exit timeout, and only the clock stop in ATE sessions. Each slice's signature is checked through FAIL_MAP and the final MISR.
+- The monitor expects dom_clk free-running from the fourth edge of a system reset. The specification allows up to the fourteenth when the clock mux was on clk_tst, and no test resets the system during an ATE session.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
-- The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON tests take about 90 seconds each.
+- The core under test runs at about 21,000 cycles per second in Verilator, so the 32-slice KEYON tests take about 90 seconds each. Every model case is generated again when a file of dv/model changes, which takes several minutes of the CI run.
