@@ -19,7 +19,7 @@ MUTANT_UNITS ?=
 
 .PHONY: all ci lint elab test mutants tables synth pnr gl coverage formal
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
-.PHONY: test-unit-sync test-unit-ate test-unit-diag test-unit-tap test-top faultcov test-ate-model
+.PHONY: test-unit-sync test-unit-ate test-unit-diag test-unit-tap test-top faultcov test-ate-model test-top-random
 
 all: lint elab test
 
@@ -96,6 +96,12 @@ test-unit-tap:
 test-top:
 	dv/run_top.sh
 
+# more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20
+SEEDS ?= 20
+ATE_SEEDS ?= 4
+test-top-random:
+	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) dv/run_top.sh random
+
 # line, branch and cover-point figures of the last test-top and test-unit runs
 coverage:
 	scripts/coverage.sh
@@ -122,10 +128,13 @@ run-top-%:
 synth:
 	syn/flow.sh synth && syn/flow.sh timing 1_synth
 
+# pnr ends with syn/check_pnr.py: routed, no DRC or antenna violation, setup and hold met
 pnr:
-	syn/flow.sh pnr && syn/flow.sh timing 5_route
+	syn/flow.sh pnr
+	syn/flow.sh timing 5_route
+	python3 syn/check_pnr.py $(BUILD)
 
-gl: synth
+gl: synth $(CUT_NETLIST)
 	dv/gl/run_gl.sh
 
 # regenerates the constant tables (committed)

@@ -656,8 +656,8 @@ dv/mutants/mutants.tsv lists 30 one-line RTL mutants, deliberate test bugs that
 are applied only to a copy of rtl/ by make mutants, with the test that must
 catch each. The lines were drawn with shuf from each unit, half of them in
 control logic, and the fault comes from a fixed operator list in
-scripts/mutants.py. Two rows are waived as equivalent, with the reason in the
-table. A row whose line was removed from the RTL leaves the table, and a new
+scripts/mutants.py. One row is waived as equivalent, with the reason in the
+table, and one is proved equivalent by eqy. A row whose line was removed from the RTL leaves the table, and a new
 row is drawn for its unit.
 
 Not covered yet
