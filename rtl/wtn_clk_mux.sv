@@ -22,27 +22,29 @@ module wtn_clk_mux (
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned EDGES_W = $clog2(QUIET_EDGES + 1);
 
-  logic                   request_b;
-  logic                   active_a;
-  logic [SYNC_STAGES-1:0] active_b_sync;
-  logic [SYNC_STAGES-1:0] toggle_b_sync;
-  logic                   toggle_b_last;
-  logic [   SETTLE_W-1:0] settle_count;
-  logic [    EDGES_W-1:0] edge_count;
-  logic                   settled;
-  logic                   quiet_b;
-  logic                   block_b;
-  logic [   SETTLE_W-1:0] block_settle;
-  logic [    EDGES_W-1:0] block_edges;
-  logic                   block_settled;
-  logic                   block_now;
-  logic [SYNC_STAGES-1:0] block_b_sync;
-  logic [SYNC_STAGES-1:0] request_b_sync;
-  logic [SYNC_STAGES-1:0] active_a_sync;
-  logic                   toggle_b;
-  logic                   active_b;
-  logic                   clock_a_gated;
-  logic                   clock_b_gated;
+  logic                     request_b;
+  logic                     active_a;
+  logic [  SYNC_STAGES-1:0] active_b_sync;
+  logic [  SYNC_STAGES-1:0] toggle_b_sync;
+  logic                     toggle_b_last;
+  logic [SETTLE_CYCLES-1:0] request_history;
+  logic                     reset_quiet;
+  logic [     SETTLE_W-1:0] settle_count;
+  logic [      EDGES_W-1:0] edge_count;
+  logic                     settled;
+  logic                     quiet_b;
+  logic                     block_b;
+  logic [     SETTLE_W-1:0] block_settle;
+  logic [      EDGES_W-1:0] block_edges;
+  logic                     block_settled;
+  logic                     block_now;
+  logic [  SYNC_STAGES-1:0] block_b_sync;
+  logic [  SYNC_STAGES-1:0] request_b_sync;
+  logic [  SYNC_STAGES-1:0] active_a_sync;
+  logic                     toggle_b;
+  logic                     active_b;
+  logic                     clock_a_gated;
+  logic                     clock_b_gated;
 
   // clk_a side
   always_ff @(posedge clk_a) begin
@@ -69,9 +71,18 @@ module wtn_clk_mux (
   assign settled = settle_count == SETTLE_W'(SETTLE_CYCLES);
   assign quiet_b = settled && edge_count >= EDGES_W'(QUIET_EDGES);
 
+  // A system reset during a tester reset, with no request for SETTLE_CYCLES edges, finds
+  // clk_b closed, so it saturates both counts. That is the one place they are set from a
+  // constant outside a force, so a start from unknown values leaves reset with a known gate.
+  always_ff @(posedge clk_a) begin
+    request_history <= {request_history[SETTLE_CYCLES-2:0], request_b};
+  end
+
+  assign reset_quiet = rst_a && rst_b_a && !request_b && (request_history == '0);
+
   // no reset: both counts restart on request_b, which rst_a clears, and saturate otherwise
   always_ff @(posedge clk_a) begin
-    if (force_a) begin
+    if (force_a || reset_quiet) begin
       settle_count <= SETTLE_W'(SETTLE_CYCLES);
       edge_count   <= EDGES_W'(QUIET_EDGES);
     end else if (request_b) begin

@@ -1,33 +1,59 @@
 #!/usr/bin/env bash
 # usage: dv/gl/run_gl.sh [netlist]
+# The synthesized (or routed) netlist in Icarus, started from X: reset values, every control
+# output known in and after reset, then one RUN_SLICE session of a small reference-model case
+# (dv/gl/gl_slice.json) against the model's signature.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 build=${BUILD:-build}
 netlist=${1:-$build/syn/results/ihp-sg13g2/wtn/base/1_2_yosys.v}
-cells=${PDK_ROOT:?PDK_ROOT must point at the process kits}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+libs=${PDK_ROOT:?PDK_ROOT must point at the process kits}/ihp-sg13g2/libs.ref
+cells=$libs/sg13g2_stdcell/verilog
+sram=$libs/sg13g2_sram/verilog
 work=$build/gl
 mkdir -p "$work"
 
-if [[ ! -f $netlist ]]; then
-  echo "missing netlist $netlist, run make synth first"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-
-# the cell models carry specify blocks with zero delays, so the netlist runs without them
-iverilog -g2012 -gno-specify -o "$work/wtn_gl_tb.vvp" -s wtn_gl_tb \
-  dv/gl/wtn_gl_tb.sv "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
-  >"$work/build.log" 2>&1 || {
-  tail -n 20 "$work/build.log"
+fail() {
+  echo "$1"
   echo "0 passed, 1 failed"
   exit 1
 }
 
-if grep -Ei 'port .* (expects|got)|padding|pruning' "$work/build.log"; then
-  echo "0 passed, 1 failed"
-  exit 1
+[[ -f $netlist ]] || fail "missing netlist $netlist, run make synth first"
+
+# the core under test as a yosys netlist, since Icarus cannot read dv/cut's package
+cut=$work/cut_top.v
+stale=0
+for source in $(cat dv/cut/cut.f); do
+  [[ -f $cut && $cut -nt $source ]] || stale=1
+done
+if [[ $stale == 1 ]]; then
+  yosys -q -l "$work/cut.log" -p "read_slang -f dv/cut/cut.f --top cut_top; hierarchy -top cut_top; \
+    proc; flatten; opt_clean; write_verilog -noattr $cut" >/dev/null || fail "cut_top netlist failed, see $work/cut.log"
 fi
 
-vvp -n "$work/wtn_gl_tb.vvp" | tee "$work/run.log"
+# the model case, from the reference model, which reads the core under test's capture netlist
+make -s build/cut/cut_capture.v >/dev/null || fail "core under test netlist for the model failed"
+case_dir=$work/case
+if [[ ! -f $case_dir/expect.txt || dv/gl/gl_slice.json -nt $case_dir/expect.txt ]]; then
+  python3 dv/model/gen_case.py dv/gl/gl_slice.json "$case_dir" >"$work/case.log" 2>&1 ||
+    fail "model case failed, see $work/case.log"
+fi
+
+# The cell models carry specify blocks with zero delays, so the netlist runs without them. The
+# RAM macros run on the kit's functional model.
+iverilog -g2012 -gno-specify -DFUNCTIONAL -o "$work/wtn_gl_tb.vvp" -s wtn_gl_tb \
+  dv/gl/wtn_gl_tb.sv "$netlist" "$cut" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
+  "$sram/RM_IHPSG13_1P_256x64_c2_bm_bist.v" "$sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
+  >"$work/build.log" 2>&1 || {
+  tail -n 20 "$work/build.log"
+  fail "build failed"
+}
+
+if grep -Ei 'port .* (expects|got)|padding|pruning' "$work/build.log"; then
+  fail "port width mismatch"
+fi
+
+vvp -n "$work/wtn_gl_tb.vvp" "+case=$case_dir" | tee "$work/run.log"
 grep -q '^[0-9]* passed, 0 failed$' "$work/run.log"
