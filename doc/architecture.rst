@@ -139,7 +139,10 @@ pulse on dom_clk. The forced deselect is taken only while ate_sel_tst is low, so
 a capture switch with a running tester clock waits for tester edges. A tester
 reset does not lift the block, because its synchronized copy in clk_sys outlasts
 the reset by two edges, in which a restarted clk_tst may already have taken the
-request that the force cut.
+request that the force cut. The switch counts of the clk_sys side have no reset of their
+own. A system reset that comes inside a tester reset, with no request for three
+edges, finds the tester gate held closed and saturates them, so the netlist
+started from unknown values leaves reset with the clk_sys gate open.
 
 The stopped-clock detector in wtn_occ counts clk_sys edges since the last tester
 edge seen through the toggle synchronizer of the mux. It runs at all times, so

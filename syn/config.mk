@@ -19,8 +19,29 @@ export ABC_CLOCK_PERIOD_IN_PS = 15625
 # corners
 export CORNERS = slow fast
 
-# floorplan and placement
-export CORE_UTILIZATION = 40
+# floorplan
+# A fixed 1740 x 900 um die with the core 20 um inside it, room for the platform's power ring
+# (4.5 um offset, two 5 um rings 2 um apart, 16.5 um in all). The three 784.48 x 118.78 um
+# RAM macros sit at the core edges with their pins (all on the lower edge, Metal2) facing the
+# core: two side by side along the top, one mirrored in the lower left corner (syn/macros.tcl).
+# That leaves a 1700 um wide band about 570 um high, and the lower right corner, to the
+# standard cells: about 1.1 mm2 for some 0.36 mm2 of cells.
+export DIE_AREA = 0 0 1740 900
+export CORE_AREA = 20 20 1720 880
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macros.tcl
+# The halo is also the distance syn/tapcell.tcl cuts the rows back from each macro, so the
+# cells keep clear of the macro pins; 20 um is well above the 14 um under which a row beside a
+# macro is too short to be useful.
+export MACRO_PLACE_HALO = 20 20
+export TAPCELL_TCL = $(SYN_DIR)/tapcell.tcl
+# no pins above the top macros or below the lower one: nothing can route across a macro there
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:0-850
+
+# power grid: the platform grid, and Metal5 stripes joining the macro pins to it
+export PDN_TCL = $(SYN_DIR)/pdn.tcl
+export POST_PDN_TCL = $(SYN_DIR)/post_pdn.tcl
+
+# placement
 export PLACE_DENSITY = 0.60
 
 # timing repair
@@ -28,3 +49,9 @@ export TNS_END_PERCENT = 100
 # routed wiring took 0.23 ns of hold slack off the clock-mux paths after
 # repair had met a 0.2 ns margin, and the flow repairs hold before routing only
 export HOLD_SLACK_MARGIN = 0.3
+
+# antennas
+# The last layout kept 4 antenna violations after detailed routing: the repair after global
+# routing, at the plain ratio, had not foreseen them. syn/post_grt.tcl repeats it with a 30 %
+# ratio margin.
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/post_grt.tcl

@@ -66,6 +66,18 @@ port_delays tck $tck_period \
 # tdo and tdo_en change on the falling edge of tck
 port_delays tck $tck_period {} [get_ports {tdo tdo_en}] -clock_fall
 
+# APB reads
+# paddr, psel and pwrite are set in the setup phase and held through the access phase, and the
+# requester samples prdata, pready and pslverr at the end of an access cycle, so no earlier than
+# the second clk_sys edge after the one that launched the address. The read multiplexer from
+# these inputs to the read outputs is combinational (wtn_acc), so it has two cycles, less the
+# port delays. penable rises one cycle before the sample and keeps the single cycle. The hold
+# check stays at the launching edge.
+set apb_request [get_ports {paddr* psel pwrite}]
+set apb_response [get_ports {prdata* pready pslverr}]
+set_multicycle_path 2 -setup -from $apb_request -to $apb_response
+set_multicycle_path 1 -hold -from $apb_request -to $apb_response
+
 # domain scan and control ports
 # The domain shifts and captures on dom_clk, which runs through the mux and the group gates,
 # so these ports are timed against the clock as it leaves at each dom_clk port. dom_clk itself
