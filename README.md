@@ -51,6 +51,12 @@ written by hand. The specification is doc/interface.rst.
 | TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 
+The block is not a release yet. Every feature of the requirements is built
+and tested at the top level and every limit of the specification is met, but
+make pnr has not completed on the current RTL, and one known fault remains open
+(a COMP_CFG update taken at the end of a system reset is dropped, see Known
+issues). make synth and make gl pass on the current RTL.
+
 ## Layout
 
 | Folder | Contents |
@@ -81,7 +87,9 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
-On a clean clone with an empty HOME and 8 cores, .ci/run took 26 minutes (391 passed, 0 failed).
+On a clean clone with an empty HOME and 8 cores, .ci/run took 49 minutes
+(463 passed, 0 failed) while two layouts ran on the same machine, above the
+aim of 30 minutes. make test-top alone took 30 of them.
 
 ## Measured results
 
@@ -103,13 +111,13 @@ Every figure below was measured by the make target named with it.
 | Launch-on-capture transition coverage, 8,192 patterns | 89.99% | at least 85% | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
-| Constrained-random sessions against the model, 20 LBIST and 4 ATE seeds | CI_RANDOM | all pass | make test-top (random_lbist_*, random_ate_*) |
+| Constrained-random sessions against the model, 20 LBIST and 4 ATE seeds | 24 of 24 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | CI_LINE | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | CI_BRANCH | at least 90% | make coverage |
-| Cover statements of the test plan hit | CI_COVER | every one | make coverage |
-| Formal proofs | CI_FORMAL | all proved | make formal |
-| Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | CI_MUTANTS | 30 of 30 | make mutants |
+| Line points of rtl/ reached by the tests | 92.6% | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.7% | at least 90% | make coverage |
+| Cover statements of the test plan hit | 50 of 50 | every one | make coverage |
+| Formal proofs | 15 proved (13 unbounded, 2 bounded) | all proved | make formal |
+| Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | 28 killed, 1 equivalent, 1 waived | 30 of 30 | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -133,31 +141,47 @@ issues).
 
 `make synth` and `make pnr` run the stock OpenROAD flow on IHP SG13G2 in
 build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
-full size and the capture buffer on three RM_IHPSG13_1P_256x64 macros. clk_sys
-is 64 MHz, clk_tst 32 MHz and tck 16 MHz, asynchronous to each other. Every
-port has separate minimum and maximum delays. The clock gates are
-sg13g2_slgcp_1 cells, and the two gated outputs of the clock mux are generated
-clocks (clk_mux_sys, clk_mux_tst). Neither target is part of CI.
+full size. The die is 1,740 x 900 um. The three RM_IHPSG13_1P_256x64 macros of
+the capture buffer are placed at the core edges by syn/macros.tcl, and
+syn/pdn.tcl joins their VDD!, VDDARRAY! and VSS! pins to the core grid by
+Metal5 stripes. clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz, asynchronous
+to each other. Every port has separate minimum and maximum delays. The one
+timing exception is a two-cycle setup path from paddr, psel and pwrite to
+prdata, pready and pslverr, because APB4 holds the address from the setup
+phase through the access phase. make pnr ends with syn/check_pnr.py, which
+fails on a missing or unparsed report, an unrouted net, a router DRC or antenna
+violation, or negative setup, hold, recovery or removal slack at either corner.
+None of these targets is part of CI.
 
-| Figure (make synth, current RTL) | Value |
+| Figure (make synth on the current RTL) | Value |
 |---|---|
-| Cells after synthesis, RAM macros included | 23,985 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 639,414 um2 |
-| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 2.67 / 4.75 ns |
+| Cells after synthesis, RAM macros included | 24,418 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 639,962 um2 |
+| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 4.56 / 5.72 ns |
 | Setup slack, clk_tst, slow / fast | 14.91 / 15.33 ns |
-| Setup slack, tck, slow / fast | 29.87 / 30.68 ns |
+| Setup slack, tck, slow / fast | 29.86 / 30.68 ns |
 | Setup slack, clk_mux_sys and clk_mux_tst, slow | 9.71 and 20.56 ns |
 
-No path fails setup at 64, 32 or 16 MHz. Hold is not meaningful before clock
-tree synthesis: the RAM macros' 0.99 ns hold time gives -0.73 ns at their data
-pins with ideal clocks, which the flow repairs after placement.
+No path fails setup at 64, 32 or 16 MHz before placement. Hold is not
+meaningful before clock tree synthesis, where the RAM macros' hold time gives
+-0.73 ns at their data pins with ideal clocks, which the flow repairs after
+placement.
 
-`make pnr` has not been run on the current RTL, because syn/config.mk has no
-macro placement or power grid for the RAM macros yet. The last layout, of the
-RTL before ATE compression, diagnosis and the TAP were built (18,419 cells),
-met setup and hold at both corners with 0 router DRC violations and 4 antenna
-violations. `make gl` (the synthesized netlist started from X in Icarus) has
-not been run on the current RTL either.
+make gl runs the synthesized netlist in Icarus, started from X, with the
+kit's functional RAM model. On the current RTL it leaves reset with every
+control output known and runs a RUN_SLICE of 32 patterns at chain length 12
+whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the reference
+model's (36 passed, 0 failed).
+
+make pnr has not completed on the current RTL. A first layout, of the RTL
+before this round of abort and crossing changes, and a second, of the current
+RTL less the last change to the clock mux's reset, both passed floorplan,
+power grid, placement, clock tree and global routing with no overflow and no
+antenna violation, but detailed routing had not converged when these figures
+were taken (7,772 violations in the fourth pass of the first layout, mostly
+Metal2 spacing and shorts). After clock tree synthesis the first layout had
+31,951 cells and met setup and hold at both corners (clk_sys setup 0.53 ns
+slow, hold 0.30 ns fast). No routed timing, DRC or antenna figure exists yet.
 
 ## Known issues
 
@@ -171,6 +195,7 @@ that fail on purpose and do not fail CI.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw no ABORT before edge 3, no disturbance during a diagnostic session, no PREADY hold, no exit timeout, and only the clock stop in ATE sessions. Each slice's signature is checked through FAIL_MAP and the final MISR.
 - The monitor expects dom_clk free-running from the fourth edge of a system reset. The specification allows up to the fourteenth when the clock mux was on clk_tst, and no test resets the system during an ATE session.
+- .ci/run took 49 minutes on the last run, above the aim of 30, with two layouts on the same 8 cores. make test-top is the long pole (30 minutes): the capture-train, ATE-end and constrained-random tests added about 40 model cases, which a clean clone generates from scratch.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
