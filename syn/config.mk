@@ -51,7 +51,6 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.3
 
 # antennas
-# The last layout kept 4 antenna violations after detailed routing: the repair after global
-# routing, at the plain ratio, had not foreseen them. syn/post_grt.tcl repeats it with a 30 %
-# ratio margin.
+# The repair after global routing at the plain ratio can leave violations that show only after
+# detailed routing, so syn/post_grt.tcl repeats it with a 30 % ratio margin.
 export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/post_grt.tcl
