@@ -54,6 +54,9 @@ wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_C
                                               segments, APB and network meetings, JTAG resets.
 top level         make test-top               The LBIST, diagnosis, ATE and TAP tests below
                                               against the model.
+gate level        make gl (outside CI)        The synthesized netlist in Icarus from X: every
+                                              control output known after reset, and one
+                                              RUN_SLICE against the model.
 ================  ==========================  ================================================
 
 Top-level tests
