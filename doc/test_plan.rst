@@ -41,7 +41,9 @@ wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an i
                                               interval compares and their timing.
 handshake         make test-unit-sync         Traffic, source reset at every offset, source held
                                               in asynchronous reset with no clock, destination
-                                              resets with words in flight.
+                                              resets with words in flight, pulse events in the
+                                              first destination cycles after each reset
+                                              (pulse_after_reset).
 wtn_ate           make test-unit-ate          Framer, decompressor and compactor against an
                                               independent model of the framing equations: start
                                               code, shift pulse edges, mask modes, capture
@@ -51,7 +53,8 @@ wtn_diag          make test-unit-diag         Scheduling, first failing interval
                                               out of range, reset with a rerun pending.
 wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_CFG transfers and
                                               COMP_STATUS capture, the SIB network and its
-                                              segments, APB and network meetings, JTAG resets.
+                                              segments, APB and network meetings, JTAG resets,
+                                              trst_n pulses of 1 to 7.8 ns (trst_pulse).
 top level         make test-top               The LBIST, diagnosis, ATE and TAP tests below
                                               against the model.
 gate level        make gl (outside CI)        The synthesized netlist in Icarus from X: every
@@ -234,6 +237,9 @@ ate_qactive           QACTIVE with WAKE_ABORT rising with the accept, in a
 ate_trst_short        trst_n pulses of 1 ns, 5 ns and half a clk_sys period in
                       a shift, with tck running and static: the end through
                       the abort path within the limit, IDCODE selected.
+ate_tst_short         rst_tst_n pulses of 1 ns, 5 ns and half a clk_sys period
+                      in a shift, with clk_tst running and parked: the end
+                      through the abort path within the limit.
 ate_jtag_torn         trst_n 0 to 3 tck half periods after the edge that
                       takes an Update-DR of COMP_CFG with START and of a
                       RUN_SLICE through SIB0: one session or none, never two,
