@@ -186,7 +186,7 @@ it.
      - wtn_rst_sync with CATCH_PULSES catches the pulse in two flops set
        asynchronously and releases it through two plain stages. The rst_tst_n
        synchronizers of the ATE framer have the same catch.
-     - wtn_tap unit bench, trst_pulse: pulses of 1 ns, 5 ns and 7.8 ns with tck running and parked, every one seen. Top-level test ate_trst_short ends an ATE shift by such pulses within the abort limit.
+     - wtn_tap unit bench, trst_pulse: pulses of 1 ns, 5 ns and 7.8 ns with tck running and parked, every one seen. Top-level tests ate_trst_short and ate_tst_short end an ATE shift by such trst_n and rst_tst_n pulses within the abort limit.
    * - R22
      - wtn_sync_pulse swallowed an event sent within two destination edges of the
        end of a destination reset.
