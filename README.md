@@ -87,9 +87,9 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
-On a clean clone with an empty HOME and 8 cores, .ci/run took 49 minutes
-(463 passed, 0 failed) while two layouts ran on the same machine, above the
-aim of 30 minutes. make test-top alone took 30 of them.
+On a clean clone with an empty HOME and 8 cores, .ci/run took 42 minutes
+(463 passed, 0 failed) while a layout ran on 3 of the cores, above the aim of
+30 minutes. make test-top is the longest suite.
 
 ## Measured results
 
@@ -195,7 +195,7 @@ that fail on purpose and do not fail CI.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw no ABORT before edge 3, no disturbance during a diagnostic session, no PREADY hold, no exit timeout, and only the clock stop in ATE sessions. Each slice's signature is checked through FAIL_MAP and the final MISR.
 - The monitor expects dom_clk free-running from the fourth edge of a system reset. The specification allows up to the fourteenth when the clock mux was on clk_tst, and no test resets the system during an ATE session.
-- .ci/run took 49 minutes on the last run, above the aim of 30, with two layouts on the same 8 cores. make test-top is the long pole (30 minutes): the capture-train, ATE-end and constrained-random tests added about 40 model cases, which a clean clone generates from scratch.
+- .ci/run took 42 minutes on the last run, above the aim of 30, with a layout on 3 of the 8 cores. make test-top is the long pole: the capture-train, ATE-end and constrained-random tests added about 40 model cases, which a clean clone generates from scratch.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
