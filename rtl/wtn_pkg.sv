@@ -313,6 +313,18 @@ package wtn_pkg;
   endfunction
 
   // smallest ate capture window K_MIN = 20 + ceil(W / 2), in tester cycles
+  // every group's train is 1 to MAX_PULSES pulses long
+  function automatic logic pulses_valid(logic [NUM_GROUPS-1:0][PULSE_W:0] pulses);
+    logic valid;
+    valid = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if ((pulses[g] == '0) || (pulses[g] > (PULSE_W + 1)'(MAX_PULSES))) begin
+        valid = 1'b0;
+      end
+    end
+    return valid;
+  endfunction
+
   function automatic logic [7:0] ate_k_min(cfg_capture_t capture);
     return 8'(K_MIN_BASE) + 8'((7'(capture_window(capture)) + 7'd1) >> 1);
   endfunction

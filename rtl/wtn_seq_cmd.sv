@@ -78,7 +78,6 @@ module wtn_seq_cmd
   logic ate_start;
   logic ate_blocked;
   logic ate_fields_bad;
-  logic ate_pulses_bad;
 
   wtn_seq_predict u_predict (
       .clk(clk),
@@ -191,19 +190,10 @@ module wtn_seq_cmd
   assign ate_k_small = {2'b00, ate_cfg.k} < ate_k_min(capture);
   assign ate_blocked = busy || !ready || otp_open || diag_pending || diag_check || diag_check_done
       || run_in_flight;
-
-  // capture trains of an ate session follow the lbist pulse rule
-  always_comb begin
-    ate_pulses_bad = 1'b0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      if ((capture.pulses[g] == '0) || (capture.pulses[g] > (PULSE_W + 1)'(MAX_PULSES))) begin
-        ate_pulses_bad = 1'b1;
-      end
-    end
-  end
-
   assign ate_fields_bad = (ate_cfg.chain_len == '0) || (ate_cfg.chain_len > LEN_W'(MAX_CHAIN_LEN))
-      || (ate_cfg.patterns == '0) || ate_k_small || ate_pulses_bad;
+      || (ate_cfg.patterns == '0) || ate_k_small || !pulses_valid(
+      capture.pulses
+  );
   assign ate_accept = ate_start && !ate_blocked && !ate_fields_bad;
   assign ate_refuse = ate_start && (ate_blocked || ate_fields_bad);
   assign ate_stop = ate_request && ate_cfg.stop;

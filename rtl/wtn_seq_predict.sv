@@ -61,11 +61,7 @@ module wtn_seq_predict
     if ((session.chain_len == '0) || (session.chain_len > LEN_W'(MAX_CHAIN_LEN))) begin
       fields_ok_next = 1'b0;
     end
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      if ((capture.pulses[g] == '0) || (capture.pulses[g] > (PULSE_W + 1)'(MAX_PULSES))) begin
-        fields_ok_next = 1'b0;
-      end
-    end
+    if (!pulses_valid(capture.pulses)) fields_ok_next = 1'b0;
     if (capture.group_mask == '1) fields_ok_next = 1'b0;
     if (qch_cfg.reset_hold == '0) fields_ok_next = 1'b0;
     if (qtimeout == '0) fields_ok_next = 1'b0;
