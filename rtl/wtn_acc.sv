@@ -182,12 +182,6 @@ module wtn_acc
       .dst_data        (ate_cfg)
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // COMP_CFG has no update stage in the tap, so the ended event has no reader in the JTAG domain
-  logic ended_unused;
-  assign ended_unused = ctrl.ate_ended;
-  // verilator lint_on UNUSEDSIGNAL
-
   assign ctrl.ate_request = ate_request;
   assign ctrl.ate_cfg = ate_cfg;
   assign ctrl.jtag_reset = jtag_reset;

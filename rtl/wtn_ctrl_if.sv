@@ -32,9 +32,8 @@ interface wtn_ctrl_if;
   comp_cfg_t ate_cfg;
   logic jtag_reset;
 
-  // ate session state, and the strobe that clears COMP_CFG.START
+  // ate session state
   comp_status_t comp_status;
-  logic ate_ended;
 
   modport acc(
       output cfg,
@@ -55,8 +54,7 @@ interface wtn_ctrl_if;
       output ate_request,
       output ate_cfg,
       output jtag_reset,
-      input comp_status,
-      input ate_ended
+      input comp_status
   );
 
   modport seq(
@@ -77,8 +75,7 @@ interface wtn_ctrl_if;
       input ate_request,
       input ate_cfg,
       input jtag_reset,
-      output comp_status,
-      output ate_ended
+      output comp_status
   );
 
   modport cfg_rd(input cfg);

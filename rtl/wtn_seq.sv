@@ -598,7 +598,6 @@ module wtn_seq
   assign ctrl.predict = predict;
   assign ctrl.cycles = cycles;
   assign ctrl.fail_map = fail_map;
-  assign ctrl.ate_ended = ate_end || ate_refuse;
 
   // record sets
   assign gold.fetch = session_accept || (slice_load && (remaining > SLICES_W'(1)));

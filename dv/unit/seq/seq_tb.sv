@@ -176,7 +176,6 @@ module seq_tb;
     logic ate_done;
     logic ate_overrun;
     logic ate_ended;
-    logic ctrl_ate_ended;
     logic ate_request;
     comp_status_t comp_status;
   } trace_t;
@@ -334,7 +333,6 @@ module seq_tb;
     entry.ate_done = ate_if.done;
     entry.ate_overrun = ate_if.overrun;
     entry.ate_ended = ate_if.ended;
-    entry.ctrl_ate_ended = ctrl_if.ate_ended;
     entry.ate_request = ctrl_if.ate_request;
     entry.comp_status = ctrl_if.comp_status;
 
@@ -2314,7 +2312,6 @@ module seq_tb;
     if (!trace[q+1].comp_status.requested || trace[q+1].comp_status.refused)
       error("REQUESTED not set or REFUSED set by the accept");
     if (!trace[q].diag_clear) error("no diag clear at the ate accept");
-    if (trace[q].ctrl_ate_ended) error("ate_ended at an accepted request");
     origin = first_edge_after(q, trace.size(), 0);
 
     // cancelled before the domain was owned
@@ -2330,7 +2327,7 @@ module seq_tb;
         if (t.pulse != '1 || t.dom_se || t.test_mode || t.iso || !t.dom_rst_n || t.sel_tst)
           error($sformatf("cancelled ate session edge %0d: domain outputs changed", r));
         if (t.qreq_n != (r >= 3)) error($sformatf("cancelled ate session edge %0d: qreq_n", r));
-        if (t.ev_done != (r == 2) || t.ate_ended != (r == 2) || t.ctrl_ate_ended != (r == 2))
+        if (t.ev_done != (r == 2) || t.ate_ended != (r == 2))
           error($sformatf("cancelled ate session edge %0d: ev_done or ended", r));
         if (r >= 3 && (t.cycles != 2 || t.predict != 0 || !t.aborted || !t.done || !t.comp_status.ended))
           error($sformatf(
@@ -2491,15 +2488,13 @@ module seq_tb;
       error("isolation and hold not released at x0+11");
     if (trace[end_edge].qreq_n || !trace[end_edge+1].qreq_n) error("qreq_n not set at E");
     for (int n = q; n <= end_edge + 3; n++) begin
-      if (trace[n].ev_done != (n == end_edge) || trace[n].ate_ended != (n == end_edge) ||
-          trace[n].ctrl_ate_ended != (n == end_edge))
+      if (trace[n].ev_done != (n == end_edge) || trace[n].ate_ended != (n == end_edge))
         error($sformatf(
-              "edge %0d (E %0d): ev_done %0b ended %0b ate_ended %0b",
+              "edge %0d (E %0d): ev_done %0b ended %0b",
               n - origin,
               end_edge - origin,
               trace[n].ev_done,
-              trace[n].ate_ended,
-              trace[n].ctrl_ate_ended
+              trace[n].ate_ended
               ));
       if (n > q && trace[n].predict != 0) error("PREDICT not 0 in an ate session");
       if (n >= origin + 2 && n <= x0 && (trace[n].shift || trace[n].func))
@@ -2689,7 +2684,6 @@ module seq_tb;
     from = trace.size();
     ate_update(request);
     repeat (4) tick();
-    if (!trace[ate_edge].ctrl_ate_ended) error($sformatf("%s: no ate_ended for the refusal", name));
     if (!ctrl_if.comp_status.refused) error($sformatf("%s: REFUSED not set", name));
     if (ctrl_if.comp_status.k_small != k_small)
       error($sformatf("%s: K_SMALL %0b", name, ctrl_if.comp_status.k_small));
@@ -2788,7 +2782,7 @@ module seq_tb;
       ate_update(request);
       repeat (4) tick();
       for (int m = from; m < trace.size(); m++)
-      if (trace[m].ctrl_ate_ended || trace[m].busy || !trace[m].qreq_n)
+      if (trace[m].busy || !trace[m].qreq_n)
         error("STOP while idle or an update without START had an effect");
     end
 
@@ -2849,7 +2843,7 @@ module seq_tb;
         for (int m = from; m < trace.size(); m++) begin
           if (trace[m].ate_ended) begin
             end_count++;
-            if (!trace[m].ev_done || !trace[m].ctrl_ate_ended) error("ended without ev_done");
+            if (!trace[m].ev_done) error("ended without ev_done");
           end
           if (trace[m].ev_fault_inf) error("FAULT.INF from a denied ate session");
         end

@@ -86,7 +86,6 @@ module tap_tb;
 
   // system domain as the sequencer would drive it
   comp_status_t comp_status = '0;
-  logic ate_ended = 1'b0;
 
   initial begin
     ctrl.cmd_done = 1'b0;
@@ -107,7 +106,6 @@ module tap_tb;
   end
 
   assign ctrl.comp_status = comp_status;
-  assign ctrl.ate_ended = ate_ended;
 
   bit debug = 1'b0;
   string test_name;
