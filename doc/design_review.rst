@@ -206,6 +206,19 @@ it.
    * - R24
      - wtn_tap kept a COMP_CFG register that nothing read.
      - low
-     - Removed with the ended synchronizer that only fed it. COMP_CFG has no
-       update stage, and every update sends the word of its own scan.
-     - make lint with no waiver for it, and the wtn_tap unit bench.
+     - Removed with the ended synchronizer that only fed it, and later the
+       sequencer's ended strobe toward the access unit, which had no reader
+       left. COMP_CFG has no update stage, and every update sends the word of
+       its own scan.
+     - make lint with no waiver for either, and the wtn_tap and wtn_seq unit benches.
+   * - R25
+     - A COMP_CFG update taken while the system domain was in reset was dropped
+       and flagged in the next Capture-DR, because the handshake read as busy to
+       the TAP through its destination reset. The specification has the word
+       wait for the end of the reset and be refused in the lockout.
+     - medium
+     - The busy flag of wtn_sync_handshake follows the request and the
+       acknowledge through a destination reset, so the source takes the word
+       and the destination delivers it once the reset ends. The network is not
+       affected, because its own busy flag is set through a system reset.
+     - Top-level test ate_reset_first, with every START refused and no update dropped from 9 cycles before to 12 after the end of the reset. make formal, the four wtn_fv_sync_handshake proofs, which now track a word accepted during the destination reset, and the cover task cover_dst_reset, which the earlier handshake does not reach.

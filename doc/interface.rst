@@ -927,6 +927,10 @@ chain, and that capture clears the flag. A system reset that
 comes while the system domain works through a transfer drops the words not yet
 applied, and the transfer then answers ERR for each of its segments. A transfer
 still in its handshake when a system reset comes is applied after that reset.
+The system domain reads as busy to the network while it is reset and for 4
+clk_sys cycles after, seen in tck through a two-stage synchronizer, so an
+Update-DR in that time is dropped like one that comes while a transfer is
+outstanding.
 
 Resets
 ------

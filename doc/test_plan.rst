@@ -246,8 +246,8 @@ ate_jtag_torn         trst_n 0 to 3 tck half periods after the edge that
                       and segments capturing 0 afterwards.
 ate_reset_first       A START and a STOP whose update is taken from 9 cycles
                       before to 18 after the end of a system reset: no
-                      quiesce, no dropped update, REFUSED for a START taken
-                      from edge r + 2 on, and a later START runs once. A
+                      quiesce, no dropped update, REFUSED for every START,
+                      also one taken in the reset, and a later START runs once. A
                       start code from the first tester edge after a system
                       reset is ignored. A start code, a STOP and a START in
                       the first cycles after a tester reset that ends a
@@ -484,7 +484,9 @@ four proofs at a time and prints 'N passed, N failed'. Only a counterexample of 
 proof listed in dv/known_issues.txt is reported as a known failure.
 
 Steps are solver steps, in which any clock can change. A clock that changes at
-least once every n steps has a period of at most 2n steps.
+least once every n steps has a period of at most 2n steps. The handshake proofs
+track every word accepted after the source's power-up reset, also one accepted
+while the destination is still in its reset.
 
 =====================  ====================================  =================================  ==========
 Proof                  Properties                            Environment                        Result
@@ -504,6 +506,10 @@ short_reset_slow_dst                                         length down to 1 ed
 wtn_fv_sync_handshake  As above.                             dst_clk 1 to 4 times slower,       proved
 async_reset_slow_dst                                         source reset asynchronous and of
                                                              any length.
+wtn_fv_sync_handshake  Cover: a word accepted after the      As async_reset_slow_dst, 60 steps  reached
+cover_dst_reset        destination has been in reset for 8
+                       source edges is delivered after that
+                       reset.
 wtn_fv_clk_mux fast    The two gate latches never hold an    clk_sys half period 2 steps,       proved
                        open enable together, no output       clk_tst half period 4 steps
                        phase is shorter than a clk_sys half  (32 MHz) or parked low. Tester
@@ -631,6 +637,8 @@ wtn_fv_sync_handshake  take without ~acknowledge                   a_nothing_dup
 wtn_fv_clk_mux         QUIET_EDGES of 1                            a_gates_exclusive
 wtn_fv_clk_mux         edge_count never counts                     a_back_to_a
 wtn_fv_sync_handshake  take only while delivering                  a_delivered_in_time
+wtn_fv_sync_handshake  busy forced to 1 in a destination reset     c_delivered_after_dst_reset
+                       (the earlier design)                        not reached
 wtn_fv_sync_pulse      dst_pulse on the toggle level               a_pulses_in_flight
 wtn_fv_sync_pulse      dst_armed never fills                       a_pulses_in_flight
 wtn_fv_tap             Exit2-DR with tms 0 goes to Pause-DR        a_state_table

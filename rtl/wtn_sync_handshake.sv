@@ -126,10 +126,12 @@ module wtn_sync_handshake #(
     end
   end
 
-  // busy also covers a request still on its way to a take, which a source reset may have cut
+  // Busy also covers a request still on its way to a take, which a source reset may have cut.
+  // It follows the request and the acknowledge through a destination reset, so the source
+  // takes a new word while the destination is in reset and the word is delivered after it.
   always_ff @(posedge dst_clk) begin
     if (dst_rst) begin
-      busy <= 1'b1;
+      busy <= acknowledge | request_dst | request_seen;
       delivering <= 1'b0;
       dst_data <= '0;
     end else begin

@@ -14,6 +14,7 @@ proofs=(
   wtn_fv_sync_handshake:sync_reset
   wtn_fv_sync_handshake:short_reset_slow_dst
   wtn_fv_sync_handshake:async_reset_slow_dst
+  wtn_fv_sync_handshake:cover_dst_reset
   wtn_fv_clk_mux:fast
   wtn_fv_clk_mux:slow
   wtn_fv_clk_mux:tester_reset_slow

@@ -120,8 +120,9 @@ module wtn_fv_sync_handshake #(
     end
   end
 
-  assign started = src_reset_edges == EDGES_W'(RESET_EDGES) &&
-      dst_reset_edges == EDGES_W'(RESET_EDGES);
+  // Words are tracked from the end of the source's power-up reset: the source can take one
+  // while the destination is still in its reset, and it is then owed after that reset.
+  assign started = src_reset_edges == EDGES_W'(RESET_EDGES);
 
   // a reset, once asserted, is held for SRC_RESET_EDGES or DST_RESET_EDGES edges of its own clock
   always_ff @(posedge gclk) begin
@@ -205,6 +206,37 @@ module wtn_fv_sync_handshake #(
     if (started && accepted) begin
       a_nothing_lost : assert (!pending || delivered);
     end
+  end
+
+  // reachability, for the cover task: a word accepted after the destination has been in reset
+  // for 8 source edges, long enough for a busy forced by that reset to reach the source, and
+  // delivered after that reset
+  logic accepted_in_dst_reset;
+  logic [EDGES_W-1:0] src_edges_in_dst_reset;
+
+  initial accepted_in_dst_reset = 1'b0;
+  initial src_edges_in_dst_reset = '0;
+
+  always_ff @(posedge gclk) begin
+    if (!dst_rst) begin
+      src_edges_in_dst_reset <= '0;
+    end else if (src_rise && src_edges_in_dst_reset != HELD_MAX) begin
+      src_edges_in_dst_reset <= src_edges_in_dst_reset + 1'b1;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (src_rst) begin
+      accepted_in_dst_reset <= 1'b0;
+    end else if (started && accepted && dst_rst && src_edges_in_dst_reset >= EDGES_W'(8)) begin
+      accepted_in_dst_reset <= 1'b1;
+    end else if (delivered) begin
+      accepted_in_dst_reset <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    c_delivered_after_dst_reset : cover (started && delivered && accepted_in_dst_reset);
   end
 
   // progress: an owed word arrives within LATENCY steps of its accept or of the last reset

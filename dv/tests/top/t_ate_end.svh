@@ -611,9 +611,9 @@
       check(!value[CS_REQUESTED] && !value[CS_ENTERED], {what, ": no request pending"});
       $display("%s: REFUSED %b", what, value[CS_REFUSED]);
 
-      // the system domain takes transfers again from r + 2, in the lockout
+      // a word taken in the reset waits for its end, so every START reaches the lockout
       if (stop) check(!value[CS_REFUSED], {what, ": STOP with no session ignored"});
-      else if (taken >= r + 2) check(value[CS_REFUSED], {what, ": START refused in the reset lockout"});
+      else check(value[CS_REFUSED], {what, ": START refused in the reset lockout"});
     end
 
     // a start code from the first tester edge after a system reset: the

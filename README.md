@@ -53,9 +53,8 @@ written by hand. The specification is doc/interface.rst.
 
 The block is not a release yet. Every feature of the requirements is built
 and tested at the top level and every limit of the specification is met, but
-make pnr has not completed on the current RTL, and one known fault remains open
-(a COMP_CFG update taken at the end of a system reset is dropped, see Known
-issues). make synth and make gl pass on the current RTL.
+make pnr has not completed on the current RTL. make synth and make gl passed on
+the RTL before the last handshake change and have not been run since.
 
 ## Layout
 
@@ -188,7 +187,6 @@ slow, hold 0.30 ns fast). No routed timing, DRC or antenna figure exists yet.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- A COMP_CFG update taken within about ten clk_sys edges of the end of a system reset is dropped and flagged in the next Capture-DR, but not refused, although the specification has it wait for the end of the reset and be refused in the lockout (top-level test ate_reset_first fails). The COMP_CFG handshake reads as busy while its destination side is in reset. Letting it follow the real state through that reset broke the no-duplicate proof of wtn_sync_handshake, so the change was not kept. By reading, a network update in the same window is dropped the same way, and no test places one there.
 - wtn_sync_pulse has no reset on its toggle, synchronizer and edge detect, so that no reset of either side reads as an event. In two-state simulation and in silicon it settles within three destination edges, but a four-valued simulation started from X keeps it unknown until its first event.
 - A single-edge system reset at power-up leaves dom_test_mode and dom_mem_bypass unknown in a four-valued simulation until r + 10, because in reset they follow isolation.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
