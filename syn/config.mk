@@ -42,7 +42,12 @@ export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export POST_PDN_TCL = $(SYN_DIR)/post_pdn.tcl
 
 # placement
-export PLACE_DENSITY = 0.60
+# The cells fill about a third of their band, so they can spread: at 0.60 they were packed
+# into clusters whose Metal2 pin access detailed routing could not clear.
+export PLACE_DENSITY = 0.45
+
+# global routing: per-layer resources, see syn/fastroute.tcl
+export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
 # timing repair
 export TNS_END_PERCENT = 100
