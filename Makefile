@@ -142,6 +142,7 @@ tables:
 	python3 scripts/gen_tables.py
 
 # ci runs the tests once, built with coverage: the counting costs little run time
+# the two longest suites start first, the short ones fill the third slot
 ci: export COVERAGE = 1
 ci: $(CUT_NETLIST)
-	@bash scripts/ci.sh lint elab $(TEST_TARGETS) formal mutants -- coverage
+	@bash scripts/ci.sh test-top mutants formal lint elab $(filter-out test-top,$(TEST_TARGETS)) -- coverage
