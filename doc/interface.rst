@@ -869,7 +869,8 @@ The TAP controller, the instruction register and the data registers change on
 the rising edge of tck. tdo and tdo_en change on the falling edge, so tdo holds
 bit 0 of the selected shift stage through the rising edge that shifts it out.
 The instruction register is loaded at the rising edge that leaves Update-IR,
-and a COMP_CFG update is taken at the rising edge that leaves Update-DR.
+and a COMP_CFG or network update is taken at the rising edge that leaves
+Update-DR.
 
 COMP_CFG transfers
 ^^^^^^^^^^^^^^^^^^
@@ -927,10 +928,12 @@ chain, and that capture clears the flag. A system reset that
 comes while the system domain works through a transfer drops the words not yet
 applied, and the transfer then answers ERR for each of its segments. A transfer
 still in its handshake when a system reset comes is applied after that reset.
-The system domain reads as busy to the network while it is reset and for 4
-clk_sys cycles after, seen in tck through a two-stage synchronizer, so an
-Update-DR in that time is dropped like one that comes while a transfer is
-outstanding.
+The system domain reads as busy to the network from the third clk_sys edge
+that samples rst_sys_n low until edge r + 7, when the answer path is ready
+again, and after that while a transfer held over the reset is applied. The TAP
+samples the busy flag through a two-stage synchronizer on tck, so an Update-DR
+whose first-stage sample, two tck edges before it, falls in that time is
+dropped like one that comes while a transfer is outstanding.
 
 Resets
 ------

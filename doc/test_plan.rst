@@ -296,6 +296,19 @@ net_trst              With tck static, trst_n held low from power-up and then
                       and a later APB write stays. Each segment captures 0 the
                       first time after every reset. A scan from the first tck
                       cycle after trst_n ends reads IDCODE.
+net_reset_first       The tck edge that leaves Update-DR of a CFG_QTIMEOUT
+                      write through SIB0, placed in steps of 2 clk_sys cycles
+                      from edge a + 5 to edge r + 24 of system resets of 32
+                      and 33 cycles, where a is the first edge that samples
+                      rst_sys_n low. An update whose busy sample, two tck
+                      edges before it, comes after edge a + 3 and before edge
+                      r + 7 is dropped: the register keeps its reset value and
+                      the next capture loads ERR. One whose sample comes after
+                      edge r + 7 is applied without ERR. Earlier ones may go
+                      either way, and the register then holds its reset value
+                      or the whole word, as ERR says. The capture after clears
+                      ERR and reads the register as APB does, and a later
+                      network write is applied.
 ====================  =========================================================
 
 Constrained-random tests

@@ -180,6 +180,7 @@ TESTS=(
   "net_diag_read 62 $(case_arg case diag_stuck)"
   "net_meet 63"
   "net_trst 64 +tck_static"
+  "net_reset_first 73"
   "capture_trains 70 $CAPTURE_CASES"
   "capture_refused 71 $REFUSED_CASES"
   "capture_ate_masked 72"
@@ -263,7 +264,21 @@ for entry in "${TESTS[@]}"; do
   fi
 done
 
+# a selected name with no test fails, so a misspelt test never passes by not running
+UNKNOWN=()
+for name in "${SELECTED[@]}"; do
+  [[ $name == random || $name == --* ]] && continue
+  found=0
+  for entry in "${LIST[@]}"; do
+    [[ ${entry%% *} == "$name" ]] && found=1
+  done
+  [[ $found == 1 ]] || UNKNOWN+=("$name")
+done
+
 printf '%s\n' "${LIST[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}' | tee "$BUILD/logs/summary.txt"
+for name in "${UNKNOWN[@]}"; do
+  echo "FAIL $name: no such test" | tee -a "$BUILD/logs/summary.txt"
+done
 
 passed=$(grep -c '^PASS' "$BUILD/logs/summary.txt")
 failed=$(grep -c '^FAIL' "$BUILD/logs/summary.txt")

@@ -80,6 +80,7 @@
   `include "t_ate.svh"
   `include "t_ate_end.svh"
   `include "t_net.svh"
+  `include "t_net_reset.svh"
   `include "t_capture.svh"
   `include "t_random.svh"
 
@@ -158,6 +159,7 @@
   `WTN_TEST(net_diag_read, t_net_diag_read())
   `WTN_TEST(net_meet, t_net_meet())
   `WTN_TEST(net_trst, t_net_trst())
+  `WTN_TEST(net_reset_first, t_net_reset_first())
   `WTN_TEST(capture_trains, t_capture_trains())
   `WTN_TEST(capture_refused, t_capture_refused())
   `WTN_TEST(capture_ate_masked, t_capture_ate_masked())
