@@ -219,6 +219,8 @@ it.
      - medium
      - The busy flag of wtn_sync_handshake follows the request and the
        acknowledge through a destination reset, so the source takes the word
-       and the destination delivers it once the reset ends. The network is not
-       affected, because its own busy flag is set through a system reset.
-     - Top-level test ate_reset_first, with every START refused and no update dropped from 9 cycles before to 12 after the end of the reset. make formal, the four wtn_fv_sync_handshake proofs, which now track a word accepted during the destination reset, and the cover task cover_dst_reset, which the earlier handshake does not reach.
+       and the destination delivers it once the reset ends. The network keeps
+       its own busy flag through a system reset and until edge r + 7, so a
+       network update in that time is still dropped with ERR, as the
+       specification now says.
+     - Top-level test ate_reset_first, with every START refused and no update dropped from 9 cycles before to 12 after the end of the reset. make formal, the four wtn_fv_sync_handshake proofs, which now track a word accepted during the destination reset, and the cover task cover_dst_reset, which the earlier handshake does not reach. Top-level test net_reset_first for the network.
