@@ -45,6 +45,12 @@ export POST_PDN_TCL = $(SYN_DIR)/post_pdn.tcl
 # The cells fill about a third of their band, so they can spread: at 0.60 they were packed
 # into clusters whose Metal2 pin access detailed routing could not clear.
 export PLACE_DENSITY = 0.45
+# The platform places cells side by side with no gap. The detailed-routing violations that
+# stayed after two passes were Metal2 spacing faults and shorts between signal nets, spread
+# evenly over the cell area, not at the macros. A gap of one site on each side of every cell
+# in detailed placement, two in global placement, gives the pin access more room.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 
 # global routing: per-layer resources, see syn/fastroute.tcl
 export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl

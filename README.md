@@ -53,8 +53,8 @@ written by hand. The specification is doc/interface.rst.
 
 The block is not a release yet. Every feature of the requirements is built
 and tested at the top level and every limit of the specification is met, but
-make pnr has not completed on the current RTL. make synth and make gl passed on
-the RTL before the last handshake change and have not been run since.
+make pnr has not completed on the current RTL. make synth and make gl pass on
+the current RTL.
 
 ## Layout
 
@@ -115,7 +115,7 @@ Every figure below was measured by the make target named with it.
 | Line points of rtl/ reached by the tests | 92.6% | at least 90% | make coverage |
 | Branch points of rtl/ reached by the tests | 98.7% | at least 90% | make coverage |
 | Cover statements of the test plan hit | 50 of 50 | every one | make coverage |
-| Formal proofs | 15 proved (13 unbounded, 2 bounded) | all proved | make formal |
+| Formal proofs and covers | 15 proved (13 unbounded, 2 bounded), 1 cover reached | all proved or reached | make formal |
 | Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | 28 killed, 1 equivalent, 1 waived | 30 of 30 | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
@@ -154,9 +154,9 @@ None of these targets is part of CI.
 
 | Figure (make synth on the current RTL) | Value |
 |---|---|
-| Cells after synthesis, RAM macros included | 24,418 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 639,962 um2 |
-| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 4.56 / 5.72 ns |
+| Cells after synthesis, RAM macros included | 24,483 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 641,534 um2 |
+| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 4.33 / 5.71 ns |
 | Setup slack, clk_tst, slow / fast | 14.91 / 15.33 ns |
 | Setup slack, tck, slow / fast | 29.86 / 30.68 ns |
 | Setup slack, clk_mux_sys and clk_mux_tst, slow | 9.71 and 20.56 ns |
