@@ -164,7 +164,6 @@ module wtn_regs_dump;
     ctrl.fail_map = '0;
     ctrl.misr_value = '0;
     ctrl.comp_status = '0;
-    ctrl.ate_ended = 1'b0;
     diag_if.result = '0;
     diag_if.read_data = '0;
     {ctrl.ev_done, ctrl.ev_err, diag_if.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
