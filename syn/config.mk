@@ -56,6 +56,9 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
 # timing repair
+# syn/pre_cts.tcl adds hold margin at the RAM macros and the dom_clk outputs for the repairs
+# before detailed routing, and syn/post_grt.tcl takes it away again
+export PRE_CTS_TCL = $(SYN_DIR)/pre_cts.tcl
 export TNS_END_PERCENT = 100
 # routed wiring took 0.23 ns of hold slack off the clock-mux paths after
 # repair had met a 0.2 ns margin, and the flow repairs hold before routing only
