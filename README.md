@@ -52,9 +52,10 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 
 The block is not a release yet. Every feature of the requirements is built
-and tested at the top level and every limit of the specification is met, but
-make pnr has not completed on the current RTL. make synth and make gl pass on
-the current RTL.
+and tested at the top level, every limit of the specification is met, and
+make synth and make gl pass on the current RTL, but make pnr does not: its
+layout routes cleanly and meets setup, and misses hold by up to 0.73 ns (see
+Synthesis and layout).
 
 ## Layout
 
@@ -86,9 +87,10 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
-On a clean clone with an empty HOME and 8 cores, .ci/run took 42 minutes
-(463 passed, 0 failed) while a layout ran on 3 of the cores, above the aim of
-30 minutes. make test-top is the longest suite.
+On a clean clone with an empty HOME and 8 cores, .ci/run took 51 minutes
+(466 passed, 0 failed) while a layout ran on 4 of the cores, above the aim of
+30 minutes. make mutants and make test-top are the longest suites, so
+make ci starts them first.
 
 ## Measured results
 
@@ -143,8 +145,12 @@ build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
 full size. The die is 1,740 x 900 um. The three RM_IHPSG13_1P_256x64 macros of
 the capture buffer are placed at the core edges by syn/macros.tcl, and
 syn/pdn.tcl joins their VDD!, VDDARRAY! and VSS! pins to the core grid by
-Metal5 stripes. clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz, asynchronous
-to each other. Every port has separate minimum and maximum delays. The one
+Metal5 stripes. Placement runs at a density of 0.45 and leaves a site free on
+each side of every cell, and global routing holds back part of Metal2 and
+Metal3 (syn/fastroute.tcl). Without the free sites, detailed routing still
+had 4,242 violations after its third pass, mostly Metal2 spacing. With them it
+had none after its fifth. clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz,
+asynchronous to each other. Every port has separate minimum and maximum delays. The one
 timing exception is a two-cycle setup path from paddr, psel and pwrite to
 prdata, pready and pslverr, because APB4 holds the address from the setup
 phase through the access phase. make pnr ends with syn/check_pnr.py, which
@@ -172,28 +178,39 @@ control output known and runs a RUN_SLICE of 32 patterns at chain length 12
 whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the reference
 model's (36 passed, 0 failed).
 
-make pnr has not completed on the current RTL. A first layout, of the RTL
-before this round of abort and crossing changes, and a second, of the current
-RTL less the last change to the clock mux's reset, both passed floorplan,
-power grid, placement, clock tree and global routing with no overflow and no
-antenna violation, but detailed routing had not converged when these figures
-were taken (7,772 violations in the fourth pass of the first layout, mostly
-Metal2 spacing and shorts). After clock tree synthesis the first layout had
-31,951 cells and met setup and hold at both corners (clk_sys setup 0.53 ns
-slow, hold 0.30 ns fast). No routed timing, DRC or antenna figure exists yet.
+The layout of the current RTL (make pnr, with syn/config.mk before the hold
+margins of syn/pre_cts.tcl were added) routed the whole block: no unrouted
+net, no router DRC violation and no antenna violation, and setup met at both
+corners. Hold failed at the RAM macros' data pins and at the dom_si outputs, so
+syn/check_pnr.py failed it:
+
+| Figure (make pnr, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
+|---|---|---|---|---|---|
+| Setup slack, ns | 2.13 / 4.81 | 14.98 / 15.36 | 29.86 / 30.67 | 6.96 / 9.45 | 19.59 / 20.98 |
+| Hold slack, ns | -0.73 / -0.28 | 0.52 / 0.15 | 0.58 / 0.24 | 1.22 / -0.07 | 1.07 / 0.19 |
+
+Recovery and removal slack were 5.24 and 0.22 ns at the slow corner, 5.83 and
+0.19 ns at the fast one, and the flow gave a design area of 746,330 um2. The
+flow repairs hold after clock tree synthesis and after global routing on
+estimated wiring, which there gave the clock buffers two to three times the
+delay that extraction gives them after routing, so paths that met hold with a
+0.3 ns margin before routing failed after it. syn/pre_cts.tcl now adds 1.0 ns
+of hold margin at the macros' clock pins and 0.3 ns on the dom_clk clocks for
+those repairs only, and syn/post_grt.tcl removes it before detailed routing.
 
 ## Known issues
 
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
+- make pnr fails on hold. Its layout of the current RTL has every net routed with no DRC or antenna violation and meets setup at both corners, but misses hold by 0.73 ns (slow corner) and 0.28 ns (fast) at the RAM macros' data pins and by 0.07 ns (fast) at the dom_si outputs, because the flow repairs hold on estimated wiring only. The hold margins of syn/pre_cts.tcl were added for that and have not yet given a finished layout.
 - wtn_sync_pulse has no reset on its toggle, synchronizer and edge detect, so that no reset of either side reads as an event. In two-state simulation and in silicon it settles within three destination edges, but a four-valued simulation started from X keeps it unknown until its first event.
 - A single-edge system reset at power-up leaves dom_test_mode and dom_mem_bypass unknown in a four-valued simulation until r + 10, because in reset they follow isolation.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw no ABORT before edge 3, no disturbance during a diagnostic session, no PREADY hold, no exit timeout, and only the clock stop in ATE sessions. Each slice's signature is checked through FAIL_MAP and the final MISR.
 - The monitor expects dom_clk free-running from the fourth edge of a system reset. The specification allows up to the fourteenth when the clock mux was on clk_tst, and no test resets the system during an ATE session.
-- .ci/run took 42 minutes on the last run, above the aim of 30, with a layout on 3 of the 8 cores. make test-top is the long pole: the capture-train, ATE-end and constrained-random tests added about 40 model cases, which a clean clone generates from scratch.
+- .ci/run took 51 minutes on the last local run, above the aim of 30, with a layout on 4 of the 8 cores. make mutants (50 minutes there) and make test-top (42 minutes) are the long poles. The capture-train, ATE-end and constrained-random tests added about 40 model cases, which a clean clone generates from scratch.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
