@@ -121,7 +121,10 @@ new word while the cut one could still be delivered and acknowledged in its
 place. A reset of the destination
 alone loses nothing. Its acknowledge is not reset and is raised only when a
 delivery is sampled outside that reset, so a word pending across the reset is
-delivered after it and one already delivered is not delivered again. wtn_sync_pulse does not reset its synchronizer or edge detect, so they follow
+delivered after it and one already delivered is not delivered again. Its busy
+flag follows the request and the acknowledge through that reset, so the source
+also takes a new word while the destination is reset, and the word is
+delivered once the reset ends. wtn_sync_pulse does not reset its synchronizer or edge detect, so they follow
 the toggle through a reset of either side. A destination reset only masks the
 output, so an event sent in the first destination cycle after it arrives. The
 JTAG reset reaches clk_sys through wtn_rst_sync with CATCH_PULSES set, which
