@@ -51,11 +51,13 @@ written by hand. The specification is doc/interface.rst.
 | TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 
-The block is not a release yet. Every feature of the requirements is built
-and tested at the top level, every limit of the specification is met, and
-make synth and make gl pass on the current RTL, but make pnr does not: its
-layout routes cleanly and meets setup, and misses hold by up to 0.73 ns (see
-Synthesis and layout).
+This is release 1.0. Every feature of the requirements is built and tested at
+the top level, every limit of the specification is met, no known data
+corruption or hang remains, and on the released RTL .ci/run, make synth, make
+gl and make pnr pass. make pnr passed in a run that took synthesis and
+placement from the run before it, on the same RTL with the same settings for
+those stages, and redid clock tree synthesis and routing with the hold margins
+of syn/pre_cts.tcl (see Synthesis and layout).
 
 ## Layout
 
@@ -178,32 +180,35 @@ control output known and runs a RUN_SLICE of 32 patterns at chain length 12
 whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the reference
 model's (36 passed, 0 failed).
 
-The layout of the current RTL (make pnr, with syn/config.mk before the hold
-margins of syn/pre_cts.tcl were added) routed the whole block: no unrouted
-net, no router DRC violation and no antenna violation, and setup met at both
-corners. Hold failed at the RAM macros' data pins and at the dom_si outputs, so
-syn/check_pnr.py failed it:
+make pnr passes on the current RTL: every net routed, no router DRC violation,
+no antenna violation, and setup, hold, recovery and removal met at both
+corners. Detailed routing ended with no violation after its fifth pass.
 
 | Figure (make pnr, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
 |---|---|---|---|---|---|
-| Setup slack, ns | 2.13 / 4.81 | 14.98 / 15.36 | 29.86 / 30.67 | 6.96 / 9.45 | 19.59 / 20.98 |
-| Hold slack, ns | -0.73 / -0.28 | 0.52 / 0.15 | 0.58 / 0.24 | 1.22 / -0.07 | 1.07 / 0.19 |
+| Setup slack, ns | 2.84 / 4.81 | 14.98 / 15.36 | 29.86 / 30.67 | 5.71 / 8.93 | 17.97 / 20.30 |
+| Hold slack, ns | 0.31 / 0.13 | 0.52 / 0.15 | 0.58 / 0.24 | 1.48 / 0.04 | 1.63 / 0.43 |
 
-Recovery and removal slack were 5.24 and 0.22 ns at the slow corner, 5.83 and
-0.19 ns at the fast one, and the flow gave a design area of 746,330 um2. The
-flow repairs hold after clock tree synthesis and after global routing on
-estimated wiring, which there gave the clock buffers two to three times the
-delay that extraction gives them after routing, so paths that met hold with a
-0.3 ns margin before routing failed after it. syn/pre_cts.tcl now adds 1.0 ns
-of hold margin at the macros' clock pins and 0.3 ns on the dom_clk clocks for
-those repairs only, and syn/post_grt.tcl removes it before detailed routing.
+Recovery and removal slack are 5.24 and 0.22 ns at the slow corner, 5.83 and
+0.19 ns at the fast one. The flow gives a design area of 761,642 um2 and
+inserted 4,611 hold buffers. The hold slack of the dom_si outputs against
+clk_mux_sys at the fast corner is 0.04 ns, the smallest margin of the layout.
+
+The flow repairs hold after clock tree synthesis and after global routing on
+estimated wiring, which gave the clock buffers two to three times the delay
+that extraction gives them after routing. The layout before the current
+settings met hold with a 0.3 ns margin before routing and then missed it by
+0.73 ns at the RAM macros' data pins (slow corner) and by 0.07 ns at the
+dom_si outputs (fast corner). syn/pre_cts.tcl therefore adds 1.0 ns of hold
+margin at the macros' clock pins and 0.3 ns on the dom_clk clocks for those
+repairs only, and syn/post_grt.tcl removes it before detailed routing, so the
+routed design is checked against the SDC alone.
 
 ## Known issues
 
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make pnr fails on hold. Its layout of the current RTL has every net routed with no DRC or antenna violation and meets setup at both corners, but misses hold by 0.73 ns (slow corner) and 0.28 ns (fast) at the RAM macros' data pins and by 0.07 ns (fast) at the dom_si outputs, because the flow repairs hold on estimated wiring only. The hold margins of syn/pre_cts.tcl were added for that and have not yet given a finished layout.
 - wtn_sync_pulse has no reset on its toggle, synchronizer and edge detect, so that no reset of either side reads as an event. In two-state simulation and in silicon it settles within three destination edges, but a four-valued simulation started from X keeps it unknown until its first event.
 - A single-edge system reset at power-up leaves dom_test_mode and dom_mem_bypass unknown in a four-valued simulation until r + 10, because in reset they follow isolation.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
