@@ -54,10 +54,8 @@ written by hand. The specification is doc/interface.rst.
 This is release 1.0. Every feature of the requirements is built and tested at
 the top level, every limit of the specification is met, no known data
 corruption or hang remains, and on the released RTL .ci/run, make synth, make
-gl and make pnr pass. make pnr passed in a run that took synthesis and
-placement from the run before it, on the same RTL with the same settings for
-those stages, and redid clock tree synthesis and routing with the hold margins
-of syn/pre_cts.tcl (see Synthesis and layout).
+gl and make pnr pass, make pnr in a clean build folder from synthesis to the
+routed check (see Synthesis and layout).
 
 ## Layout
 
