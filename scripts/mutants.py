@@ -2,7 +2,10 @@
 """One-line RTL mutants: draw rows into dv/mutants/mutants.tsv, or run them.
 
 draw UNIT COUNT TEST   add COUNT rows for UNIT, half on control lines
-run [UNIT ...]         apply each row to a copy of rtl/ and run its test, or prove it
+fill FILE COUNT        add rows to FILE until it has COUNT, on lines that decide control flow,
+                       counts, compares, resets or clock enables; their test is 'pending' until
+                       a test that kills them is named
+run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test, or prove it
                        equivalent with eqy where the test is eqy:<module>
 """
 import csv
@@ -36,7 +39,11 @@ OPERATORS = [
     (r"(?<![&])&(?![&])", "|"),
     (r"!(?!=)", ""),
     (r"~", ""),
+    (r"(\d+)'d(\d+)", lambda m: f"{m.group(1)}'d{int(m.group(2)) ^ 1}"),
 ]
+DECIDES = re.compile(r"\b(if|case|else)\b|==|!=|>=|(?<![<>=!-])<(?![<=])|(?<![-=])>(?![>=])|\?|"
+                     r"(count|counter|rst|reset|clk|enable|gate|state|phase|valid|ready|done|last|"
+                     r"req|ack|busy|start|stop|abort|select|load|shift|timer|expired)")
 CONTROL = re.compile(r"\b(if|case|state|phase|count|counter|valid|ready|done|req|ack|busy|"
                      r"start|stop|abort|enable|en|load|last|timeout|retry|retries)\b")
 SKIP = re.compile(r"^\s*(//|import|localparam|parameter|input|output|logic|typedef|module|"
@@ -62,7 +69,8 @@ def mutate(text):
     for pattern, replacement in OPERATORS:
         match = re.search(pattern, text)
         if match:
-            return text[:match.start()] + replacement + text[match.end():]
+            new = replacement(match) if callable(replacement) else replacement
+            return text[:match.start()] + new + text[match.end():]
     return None
 
 
@@ -86,6 +94,33 @@ def shuf(lines, seed):
     out = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
                          capture_output=True, text=True, check=True).stdout
     return [line for line in out.splitlines() if line]
+
+
+def fill(file, count):
+    rows = load()
+    path = ROOT / file
+    taken = {r["line"] for r in rows if r["file"] == file}
+    need = count - len(taken)
+    if need <= 0:
+        return
+    pool = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if SKIP.match(text) or not text.strip() or mutate(text) is None or str(number) in taken:
+            continue
+        pool.append(f"{number}\t{'decides' if DECIDES.search(text) else 'other'}")
+    pool = shuf(pool, Path(file).stem)
+    picked = [c for c in pool if c.endswith("decides")][:need]
+    picked += [c for c in pool if c not in picked][:need - len(picked)]
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    lines = path.read_text().splitlines()
+    for entry in picked:
+        line = entry.split("\t")[0]
+        old = lines[int(line) - 1]
+        kind = "control" if CONTROL.search(old) or DECIDES.search(old) else "data"
+        rows.append({"id": str(next_id), "unit": Path(file).stem, "file": file, "line": line, "kind": kind,
+                     "old": old.strip(), "new": mutate(old).strip(), "test": "pending"})
+        next_id += 1
+    save(rows)
 
 
 def draw(unit, count, test):
@@ -139,6 +174,8 @@ def prove_equivalent(row, work):
 def run_one(row):
     if row["test"].startswith("waived"):
         return "waived"
+    if row["test"] == "pending":
+        return "no test named"
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -165,8 +202,8 @@ def run_one(row):
     return "killed" if result.returncode != 0 else "SURVIVED"
 
 
-def run(units):
-    rows = [r for r in load() if not units or r["unit"] in units]
+def run(selection):
+    rows = [r for r in load() if not selection or r["unit"] in selection or r["id"] in selection]
     workers = max(1, (os.cpu_count() or 2) // 2)
     with ThreadPoolExecutor(workers) as pool:
         verdicts = list(pool.map(run_one, rows))
@@ -185,6 +222,8 @@ def run(units):
 if __name__ == "__main__":
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+    elif len(sys.argv) >= 4 and sys.argv[1] == "fill":
+        fill(sys.argv[2], int(sys.argv[3]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(0 if run(sys.argv[2:]) else 1)
     else:
