@@ -50,6 +50,9 @@ module wtn_acc
   logic net_ready;
   logic [DATA_W-1:0] net_rdata;
   logic net_error;
+  logic ate_request;
+  comp_cfg_t ate_cfg;
+  logic jtag_reset;
 
   // apb access phase as a register access
   assign access_valid = psel && penable && !rst;
@@ -72,6 +75,9 @@ module wtn_acc
       .net_ready   (net_ready),
       .net_rdata   (net_rdata),
       .net_error   (net_error),
+      .ate_request (ate_request),
+      .ate_cfg     (ate_cfg),
+      .jtag_reset  (jtag_reset),
       .ctrl        (ctrl),
       .diag        (diag),
       .fault_det   (fault_det),
@@ -97,9 +103,6 @@ module wtn_acc
   logic cfg_valid;
   comp_cfg_t cfg_word;
   logic cfg_ready;
-  logic ate_request;
-  comp_cfg_t ate_cfg;
-  logic jtag_reset;
   comp_status_t comp_status_tck;
   logic net_select;
   logic net_capture;
@@ -181,10 +184,6 @@ module wtn_acc
       .dst_valid       (ate_request),
       .dst_data        (ate_cfg)
   );
-
-  assign ctrl.ate_request = ate_request;
-  assign ctrl.ate_cfg = ate_cfg;
-  assign ctrl.jtag_reset = jtag_reset;
 
   // COMP_STATUS into the tck domain
   // A fresh copy is offered whenever the handshake is idle, so every word that reaches tck is

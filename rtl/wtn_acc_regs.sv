@@ -25,6 +25,11 @@ module wtn_acc_regs
     output logic      [DATA_W-1:0] net_rdata,
     output logic                   net_error,
 
+    // crossings of wtn_acc, driven onto ctrl here because this module holds its modport
+    input logic      ate_request,
+    input comp_cfg_t ate_cfg,
+    input logic      jtag_reset,
+
     wtn_ctrl_if.acc ctrl,
     wtn_diag_if.acc diag,
 
@@ -395,5 +400,10 @@ module wtn_acc_regs
   assign fault_det = fault[FAULT_DET_BIT];
   assign fault_inf = fault[FAULT_INF_BIT];
   assign irq = |(irq_status & irq_enable);
+
+  // crossings toward the sequencer
+  assign ctrl.ate_request = ate_request;
+  assign ctrl.ate_cfg = ate_cfg;
+  assign ctrl.jtag_reset = jtag_reset;
 
 endmodule
