@@ -105,11 +105,17 @@ module wtn_clk_mux (
 
   // No reset, and a tester reset does not lift the block either. Its synchronized copy outlasts
   // the reset by two edges, in which clk_b may already have taken a request that the force cut.
+  // Only the quiet system and tester reset above lifts it, so a start from unknown values
+  // leaves reset with a known block.
   always_ff @(posedge clk_a) begin
     if (force_a) begin
       block_b <= 1'b1;
       block_settle <= '0;
       block_edges <= '0;
+    end else if (reset_quiet) begin
+      block_b <= 1'b0;
+      block_settle <= SETTLE_W'(SETTLE_CYCLES);
+      block_edges <= EDGES_W'(QUIET_EDGES);
     end else begin
       if (!block_settled) begin
         block_settle <= block_settle + 1'b1;
