@@ -30,10 +30,12 @@ lint:
 	slang $(RTL_F) --top wtn_top
 	slang $(RTL_F) $(CHK_F) --top wtn_top
 
-# elab: yosys reads the whole design, see syn/elab.ys for the checks
+# elab: yosys reads the whole design, flattened and as the layout flow reads it, see syn/elab*.ys
+FLOW_READ := read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -p 'read_slang $(RTL_F) --top wtn_top; script syn/elab.ys' >/dev/null
+	yosys -q -l $(BUILD)/elab_hier.log -p '$(FLOW_READ) $(RTL_F) --top wtn_top; script syn/elab_hier.ys' >/dev/null
 	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
 
 # suites of make test, run side by side by make ci
@@ -54,17 +56,23 @@ test-regs:
 
 include dv/tests/cut_check/cut_check.mk
 
-test-model: $(CUT_NETLIST)
+# kyupy's copy of the netlist, written once here, because model runs started side
+# by side would each write it and could read another's half-written copy
+CUT_PICKLE := $(CUT_BUILD)/cut_capture.pickle
+$(CUT_PICKLE): $(CUT_NETLIST)
+	python3 -c 'import sys; sys.path.insert(0, "dv/model"); import cut_kyupy; cut_kyupy.load_circuit()'
+
+test-model: $(CUT_PICKLE)
 	python3 dv/model/test_model.py
 
 # ate decompressor, compactor and seed solver, and the encoding figure
-test-ate-model: $(CUT_NETLIST)
+test-ate-model: $(CUT_PICKLE)
 	python3 dv/model/test_ate_model.py
 
 test-cut: cut_check
 
 # stuck-at and launch-on-capture transition coverage of the core under test
-faultcov: $(CUT_NETLIST)
+faultcov: $(CUT_PICKLE)
 	dv/tests/faultcov/run.sh
 
 test-unit: $(UNIT_TARGETS)
@@ -93,13 +101,13 @@ test-unit-ate:
 test-unit-tap:
 	dv/unit/run.sh tap
 
-test-top:
+test-top: $(CUT_PICKLE)
 	dv/run_top.sh
 
 # more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20
 SEEDS ?= 20
-ATE_SEEDS ?= 4
-test-top-random:
+ATE_SEEDS ?= 8
+test-top-random: $(CUT_PICKLE)
 	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) dv/run_top.sh random
 
 # line, branch and cover-point figures of the last test-top and test-unit runs
@@ -121,7 +129,7 @@ run-unit-%:
 	dv/unit/run.sh $*
 build-top:
 	dv/run_top.sh --build-only
-run-top-%:
+run-top-%: $(CUT_PICKLE)
 	dv/run_top.sh $*
 
 # outside ci: ihp sg13g2 synthesis and layout, and the netlist started from x
@@ -141,8 +149,8 @@ gl: synth $(CUT_NETLIST)
 tables:
 	python3 scripts/gen_tables.py
 
-# ci runs the tests once, built with coverage: the counting costs little run time
-# the two longest suites start first, the short ones fill the third slot
+# ci runs the tests once, built with coverage, every suite at once and the
+# mutants at a lower priority in the cores the others leave (scripts/ci.sh)
 ci: export COVERAGE = 1
-ci: $(CUT_NETLIST)
-	@bash scripts/ci.sh test-top mutants formal lint elab $(filter-out test-top,$(TEST_TARGETS)) -- coverage
+ci: $(CUT_PICKLE)
+	@bash scripts/ci.sh +mutants test-top formal $(filter-out test-top,$(TEST_TARGETS)) lint elab -- coverage
