@@ -124,10 +124,24 @@ delivery is sampled outside that reset, so a word pending across the reset is
 delivered after it and one already delivered is not delivered again. Its busy
 flag follows the request and the acknowledge through that reset, so the source
 also takes a new word while the destination is reset, and the word is
-delivered once the reset ends. wtn_sync_pulse does not reset its synchronizer or edge detect, so they follow
-the toggle through a reset of either side. A destination reset only masks the
-output, so an event sent in the first destination cycle after it arrives. The
-JTAG reset reaches clk_sys through wtn_rst_sync with CATCH_PULSES set, which
+delivered once the reset ends.
+
+wtn_sync_pulse clears its toggle and its destination side together on a source
+reset, so every flop of it is known after the power-up resets. The source reset
+reaches the destination through a flop set asynchronously and two plain stages,
+so it is seen while clk_tst is parked. The toggle is cleared one source edge
+after the flop that sets the catch, so the synchronized reset is up no later
+than the cleared toggle reaches the edge detect. It holds the synchronizer and
+the edge detect at 0 and masks the output up to the third destination edge
+after the first source edge out of the reset. An event sent from that source
+edge on waits in the toggle and arrives at the sixth destination edge after it
+at the latest. A second event must wait for the fourth destination edge after
+that source edge, since two toggles during the hold would cancel. A destination
+reset leaves the pair running and only masks the output, so an event sent in
+the first destination cycle after it arrives. An event in flight when either
+side is reset may be lost.
+
+The JTAG reset reaches clk_sys through wtn_rst_sync with CATCH_PULSES set, which
 catches a trst_n pulse shorter than a clk_sys period in two flops set
 asynchronously and releases it through two plain stages. The JTAG and tester
 control flops that feed the system domain are

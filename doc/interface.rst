@@ -981,6 +981,10 @@ the sequencer in the reset lockout. There a START is refused with
 COMP_STATUS.REFUSED, and a STOP is ignored because no session runs. A JTAG
 reset during the wait tears the word, which is then not delivered.
 
+A system reset alone never reaches the framer as an 'ended' event or a capture
+acknowledgment, also with clk_tst parked. Such an event on its way to the
+tester domain when the system reset comes may be lost.
+
 Tester domain
 ^^^^^^^^^^^^^
 

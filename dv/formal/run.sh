@@ -19,6 +19,7 @@ proofs=(
   wtn_fv_clk_mux:slow
   wtn_fv_clk_mux:tester_reset_slow
   wtn_fv_sync_pulse:
+  wtn_fv_sync_pulse:cover
   wtn_fv_tap:
   wtn_fv_occ:train
   wtn_fv_occ:switch

@@ -1,9 +1,16 @@
+[tasks]
+prove: default
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 60
 multiclock on
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang wtn_sync.sv wtn_sync_pulse.sv wtn_fv_sync_pulse.sv --top wtn_fv_sync_pulse

@@ -25,7 +25,10 @@ module wtn_ate_chk
     input logic                    tst_reset
 );
 
-  logic tst_quiet;
+  // starts quiet, because a tester reset already low at time 0 gives tst_clear no edge
+  // verilator lint_off PROCASSINIT
+  logic tst_quiet = 1'b1;
+  // verilator lint_on PROCASSINIT
   logic requested;
   logic [LEN_W-1:0] shift_count;
   logic request_open;

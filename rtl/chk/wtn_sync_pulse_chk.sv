@@ -7,76 +7,88 @@ module wtn_sync_pulse_chk (
     input logic dst_pulse
 );
 
-  logic [7:0] sent;
-  logic [7:0] received;
-  logic [7:0] in_flight;
-  // a side whose clock did not run through its reset keeps a random count, so the checks
-  // wait until each side has taken a reset at one of its own edges
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned QUIET_EDGES = 8;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Events are numbered in the source domain. Those sent up to a reset of either side may be
+  // lost, later ones must arrive, and no pulse may come without an event outstanding. Losses
+  // are settled once both sides have been quiet for QUIET_EDGES destination edges, which is
+  // longer than an event takes after a source reset.
   // verilator lint_off PROCASSINIT
-  logic src_armed = 1'b0;
-  logic dst_armed = 1'b0;
+  count_t sent = '0;
+  count_t src_mark = '0;
+  count_t src_epoch = '0;
+  count_t dst_mark = '0;
+  count_t accounted = '0;
+  count_t sent_seen = '0;
+  count_t epoch_seen = '0;
+  logic [3:0] quiet = '0;
+  logic src_reset_seen = 1'b0;
+  logic armed = 1'b0;
   // verilator lint_on PROCASSINIT
 
-  always_ff @(posedge src_clk) begin
-    if (src_rst || dst_rst) src_armed <= 1'b1;
-  end
+  logic src_active;
+  logic settled;
+  logic signed [COUNT_W-1:0] outstanding;
+  logic signed [COUNT_W-1:0] src_lossable;
+  logic signed [COUNT_W-1:0] dst_lossable;
+  logic signed [COUNT_W-1:0] lossable;
+  logic signed [COUNT_W-1:0] missing;
 
-  always_ff @(posedge dst_clk) begin
-    if (src_rst || dst_rst) dst_armed <= 1'b1;
-  end
-
-  // Both counts restart on a reset of either side, because a pulse that meets a reset may be
-  // lost. A lost pulse stays counted, so only a second one is caught. A pulse sent before a
-  // reset may also arrive after it, so the source check waits eight edges of each clock after
-  // every reset, and such a pulse is not counted.
-  logic [3:0] src_quiet;
-  logic [3:0] dst_quiet;
-  logic [7:0] src_epoch;
-  logic [7:0] dst_epoch;
-
+  // source side
   always_ff @(posedge src_clk) begin
     if (src_rst) begin
       src_epoch <= src_epoch + 1'b1;
-    end
-    if (src_rst || dst_rst) begin
-      sent <= '0;
-      src_quiet <= 4'd8;
-    end else begin
-      if (src_pulse) begin
-        sent <= sent + 1'b1;
-      end
-      if (src_quiet != '0) begin
-        src_quiet <= src_quiet - 1'b1;
-      end
+      src_mark  <= sent;
+    end else if (src_pulse) begin
+      sent <= sent + 1'b1;
     end
   end
 
-  // a source reset shorter than a destination cycle is seen through the count of its edges
+  // destination side
+  assign src_active = src_rst || src_epoch != epoch_seen;
+  assign settled = quiet == 4'(QUIET_EDGES) && !src_active && !dst_rst && sent == sent_seen;
+  assign outstanding = $signed(sent - accounted);
+  assign src_lossable = $signed(src_mark - accounted);
+  assign dst_lossable = $signed(dst_mark - accounted);
+  assign lossable = src_lossable > dst_lossable ? src_lossable : dst_lossable;
+  assign missing = outstanding - COUNT_W'(dst_pulse);
+
   always_ff @(posedge dst_clk) begin
-    dst_epoch <= src_epoch;
-    if (src_rst || dst_rst || src_epoch != dst_epoch) begin
-      received <= '0;
-      dst_quiet <= 4'd8;
-    end else begin
-      if (dst_pulse && in_flight != '0) begin
-        received <= received + 1'b1;
-      end
-      if (dst_quiet != '0) begin
-        dst_quiet <= dst_quiet - 1'b1;
-      end
+    sent_seen  <= sent;
+    epoch_seen <= src_epoch;
+    if (dst_rst) begin
+      dst_mark <= sent;
+    end
+    if (src_active) begin
+      src_reset_seen <= 1'b1;
+    end
+    if (src_active || dst_rst || sent != sent_seen) begin
+      quiet <= '0;
+    end else if (quiet != 4'(QUIET_EDGES)) begin
+      quiet <= quiet + 1'b1;
+    end
+    if (settled) begin
+      accounted <= sent;
+      armed <= armed | src_reset_seen;
+    end else if (dst_pulse) begin
+      accounted <= accounted + 1'b1;
     end
   end
-
-  assign in_flight = sent - received;
 
   a_pulse_has_source :
-  assert property (@(posedge dst_clk) disable iff (src_rst || dst_rst || !src_armed || !dst_armed
-      || src_quiet != '0 || dst_quiet != '0)
-      dst_pulse |-> in_flight != '0);
+  assert property (@(posedge dst_clk) disable iff (!armed) dst_pulse |-> outstanding > 0)
+  else $error("pulse with %0d events outstanding", outstanding);
 
   a_pulse_not_lost :
-  assert property (@(posedge src_clk) disable iff (src_rst || dst_rst || !src_armed || !dst_armed
-      || src_quiet != '0 || dst_quiet != '0)
-      in_flight <= 8'd3);
+  assert property (@(posedge dst_clk) disable iff (!armed)
+      settled |-> missing <= 0 || missing <= lossable)
+  else $error("%0d events missing, %0d of them sent before a reset", missing, lossable);
+
+  // cannot fail in two-state simulation, only in a four-valued one
+  a_pulse_known :
+  assert property (@(posedge dst_clk) disable iff (!armed) !$isunknown(dst_pulse));
 
 endmodule

@@ -434,7 +434,11 @@ module sync_lane #(
         "dst_reset": test_dst_reset(1'b1, 1'b0);
         "dst_reset_no_loss": test_dst_reset(1'b0, 1'b0);
         "dst_reset_in_flight": test_dst_reset(1'b0, 1'b1);
-        "pulse_after_reset": $display("[%s] takes no part in this test", name);
+        "pulse_after_reset", "pulse_reset_parked", "pulse_reset_traffic": begin
+          // held in reset, so that its checker does not judge flops left at power-up values
+          src_rst = 1'b1;
+          $display("[%s] takes no part in this test", name);
+        end
         default: error($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -453,8 +457,14 @@ module sync_pulse_lane #(
 );
 
   localparam int unsigned EVENTS = 400;
+  localparam int unsigned PARKED_ROUNDS = 100;
+  // destination edges from the first source edge out of a source reset to a second event
+  localparam int unsigned HOLD_EDGES = 4;
+  localparam int unsigned SETTLE_EDGES = 8;
 
   logic dst_clk = 1'b0;
+  bit dst_parked = 1'b0;
+  int unsigned period;
   logic src_rst = 1'b1;
   logic dst_rst = 1'b1;
   logic src_pulse = 1'b0;
@@ -537,10 +547,119 @@ module sync_pulse_lane #(
     $display("[%s] %0d events after resets, %0d pulses", name, EVENTS, received);
   endtask
 
+  task automatic send_one();
+    src_pulse = 1'b1;
+    src_step();
+    src_pulse = 1'b0;
+  endtask
+
+  task automatic start_up();
+    repeat (8) src_step();
+    src_rst = 1'b0;
+    repeat (8) dst_step();
+    dst_rst = 1'b0;
+    repeat (4) dst_step();
+  endtask
+
+  // Source resets while dst_clk is parked low, as clk_tst may be during a system reset, with the
+  // toggle at either level. An event sent after the reset, still with the clock parked, arrives
+  // once the clock restarts, and the reset alone gives no pulse.
+  task automatic test_pulse_reset_parked();
+    int unsigned expected;
+    int unsigned earlier;
+    int unsigned spurious;
+    start_up();
+    spurious = 0;
+    repeat (PARKED_ROUNDS) begin
+      if ($urandom_range(1)) begin
+        send_one();
+        repeat (SETTLE_EDGES) dst_step();
+      end
+      earlier = received;
+      dst_parked = 1'b1;
+      #(2 * period);
+      repeat ($urandom_range(0, 4)) src_step();
+      src_rst = 1'b1;
+      repeat ($urandom_range(1, 8)) src_step();
+      src_rst  = 1'b0;
+      expected = $urandom_range(1);
+      repeat ($urandom_range(0, 6)) src_step();
+      if (expected != 0) send_one();
+      repeat ($urandom_range(0, 20)) src_step();
+      dst_parked = 1'b0;
+      repeat (SETTLE_EDGES) dst_step();
+      if (received != earlier + expected) begin
+        error($sformatf(
+              "%0d events sent with dst_clk parked after a source reset gave %0d pulses",
+              expected,
+              received - earlier
+              ));
+        if (expected == 0) spurious++;
+      end
+    end
+    $display("[%s] %0d source resets with dst_clk parked, %0d pulses, %0d without an event", name,
+             PARKED_ROUNDS, received, spurious);
+  endtask
+
+  // Random resets of either side at any phase, some with an event in flight, each followed by
+  // one to three events. The first event after a source reset goes in its first source cycle at
+  // the earliest and later ones wait HOLD_EDGES destination edges, as wtn_sync_pulse requires.
+  task automatic test_pulse_reset_traffic();
+    int unsigned burst;
+    int unsigned in_flight;
+    int unsigned earlier;
+    int unsigned lost;
+    int unsigned source_resets;
+    lost = 0;
+    source_resets = 0;
+    start_up();
+    repeat (EVENTS / 2) begin
+      bit source_reset;
+      source_reset = $urandom_range(1);
+      earlier = received;
+      in_flight = $urandom_range(1);
+      if (in_flight != 0) begin
+        send_one();
+        repeat ($urandom_range(0, 3)) src_step();
+      end
+      if (source_reset) begin
+        source_resets++;
+        #($urandom_range(1, 15000));
+        src_step();
+        src_rst = 1'b1;
+        repeat ($urandom_range(1, 8)) src_step();
+        src_rst = 1'b0;
+      end else begin
+        dst_step();
+        dst_rst = 1'b1;
+        repeat ($urandom_range(1, 8)) dst_step();
+        dst_rst = 1'b0;
+      end
+      burst = $urandom_range(1, 3);
+      repeat ($urandom_range(0, 3)) src_step();
+      send_one();
+      for (int i = 1; i < burst; i++) begin
+        repeat (i == 1 && source_reset ? HOLD_EDGES : $urandom_range(2, 4)) dst_step();
+        send_one();
+      end
+      repeat (SETTLE_EDGES) dst_step();
+      if (received < earlier + burst || received > earlier + burst + in_flight)
+        error($sformatf(
+              "%0d events after a %s reset and %0d in flight gave %0d pulses",
+              burst,
+              source_reset ? "source" : "destination",
+              in_flight,
+              received - earlier
+              ));
+      else if (received < earlier + burst + in_flight) lost++;
+    end
+    $display("[%s] %0d resets, %0d of the source, %0d events in flight lost, %0d pulses", name,
+             EVENTS / 2, source_resets, lost, received);
+  endtask
+
   initial begin
     string test_name;
     int unsigned seed;
-    int unsigned period;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed * 2 + LANE + 7));
@@ -550,13 +669,19 @@ module sync_pulse_lane #(
       begin
         #($urandom_range(1, period - 1));
         forever begin
+          if (dst_parked) wait (!dst_parked);
           dst_clk = 1'b1;
           #(period / 2) dst_clk = 1'b0;
           #(period - period / 2);
         end
       end
     join_none
-    if (test_name == "pulse_after_reset") test_pulse_after_reset();
+    case (test_name)
+      "pulse_after_reset": test_pulse_after_reset();
+      "pulse_reset_parked": test_pulse_reset_parked();
+      "pulse_reset_traffic": test_pulse_reset_traffic();
+      default: ;
+    endcase
     done = 1'b1;
   end
 
