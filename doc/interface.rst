@@ -811,7 +811,8 @@ Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, no
 
 After period PATTERNS, which has the final unload and no capture, the session
 ends through the exit sequence. Every end of an ATE session sends an 'ended'
-event from the system domain that resets the framer. A request is never taken
+event from the system domain that resets the framer, except a system reset,
+which resets the framer directly (see Resets). A request is never taken
 twice, because every Update-DR of COMP_CFG is delivered at most once. If clk_tst stops, the tester-domain logic holds
 its state and resumes on the next edge. The tester must park clk_tst low when it
 stops it.
@@ -942,18 +943,22 @@ System domain
 ^^^^^^^^^^^^^
 
 A reset of the system domain alone ends any session at once. pready,
-otp_psel and otp_penable are low from the moment rst_sys_n is low. The other
-outputs take the values listed below no later than the third clk_sys edge that samples
-rst_sys_n low, and keep them until the two-stage synchronizer has released the
-system domain. The dom_clk outputs run from the fourth such edge when the clock
+otp_psel and otp_penable are low and qreq_n is high from the moment rst_sys_n is
+low. qreq_n stays high without a glitch until the reset lockout ends, so the
+domain's Q-Channel device never sees a request from before the reset. Let e1 be
+the first clk_sys edge that samples rst_sys_n low. Edges are counted from e1 on,
+also past the end of the reset, so for a reset of one or two cycles edge e1 + 2
+already samples rst_sys_n high. The other outputs take the values listed below
+no later than edge e1 + 2 and keep them until the two-stage synchronizer has
+released the system domain. The dom_clk outputs run from edge e1 + 3 when the clock
 mux was on clk_sys. At power-up the mux state is unknown, so they may need up to
 8 edges (make formal, wtn_fv_clk_mux), and rst_tst_n must be asserted together
 with rst_sys_n at power-up, because a tester half that powers up selected with
 clk_tst parked would otherwise hold the mux until the system reset ends. When
-the mux was on clk_tst, the dom_clk outputs run on clk_sys from the fourteenth
-such edge at the latest with clk_tst running, and with clk_tst parked from the
-fourth such edge or edge r + 8, whichever is later, where r is the first
-clk_sys edge after the last rising edge of clk_tst (make test-unit-occ,
+the mux was on clk_tst, the dom_clk outputs run on clk_sys from edge e1 + 13
+at the latest with clk_tst running, and with clk_tst parked from edge e1 + 3 or
+edge t + 8, whichever is later, where t is the first clk_sys edge after the
+last rising edge of clk_tst (make test-unit-occ,
 reset_tester). The
 stopped-clock detector is reset only with the tester domain, so it keeps
 counting through a system reset. The values are:
@@ -963,7 +968,7 @@ counting through a system reset. The values are:
   never reaches the neighbouring domains as functional output before the domain
   has been reset. Where they were 0 before the reset, dom_test_mode and
   dom_mem_bypass are set one edge after dom_iso_en and dom_hold_en, no later
-  than the fourth edge that samples rst_sys_n low.
+  than edge e1 + 3.
 * qreq_n is 1, pready is 0, otp_psel is 0, fault_det, fault_inf and irq are 0.
 
 Let r be the first edge at which rst_sys_n is sampled 1.
@@ -981,9 +986,16 @@ the sequencer in the reset lockout. There a START is refused with
 COMP_STATUS.REFUSED, and a STOP is ignored because no session runs. A JTAG
 reset during the wait tears the word, which is then not delivered.
 
-A system reset alone never reaches the framer as an 'ended' event or a capture
-acknowledgment, also with clk_tst parked. Such an event on its way to the
-tester domain when the system reset comes may be lost.
+A system reset also resets the ATE framer, the decompressor and the compactor.
+The system domain's synchronized reset is caught asynchronously in the tester
+domain and passed on through two clk_tst stages, so ate_so is 0 from the third
+clk_tst edge after edge e1 + 1, where e1 is the first clk_sys edge that samples
+rst_sys_n low, and with clk_tst parked from the third edge after it restarts.
+The framer leaves this reset at the fourth clk_tst edge after the system
+domain's synchronized reset ends, and is armed by the next ENTERED as after a
+tester reset. A system reset never reaches the framer as an 'ended' event or a
+capture acknowledgment. Such an event on its way to the tester domain when the
+system reset comes may be lost.
 
 Tester domain
 ^^^^^^^^^^^^^

@@ -46,6 +46,8 @@ module wtn_ate
   logic ended_tst;
   logic ack_tst;
   logic framer_rst;
+  logic sys_running;
+  logic sys_reset_tst;
 
   frame_e state;
   frame_e state_next;
@@ -85,8 +87,21 @@ module wtn_ate
       .rst     (rst_tst)
   );
 
-  assign tst_clear  = ~rst_tst_n;
-  assign framer_rst = rst_tst | ended_tst;
+  // A system reset ends the session without an 'ended' event, so the framer takes the system
+  // reset through a copy of its own. The copy is caught asynchronously, so a reset of one
+  // clk_sys cycle is not missed, and it acts once clk_tst runs.
+  wtn_rst_sync #(
+      .STAGES(2),
+      .CATCH_PULSES(1'b1)
+  ) u_sys_reset_sync (
+      .clk     (clk_tst),
+      .rst_n_in(sys_running),
+      .rst     (sys_reset_tst)
+  );
+
+  assign sys_running = ~rst;
+  assign tst_clear   = ~rst_tst_n;
+  assign framer_rst  = rst_tst | ended_tst | sys_reset_tst;
 
   // session events into clk_tst
   // entered resets to 1, so a framer leaving its own reset in mid-session does not read a rise
