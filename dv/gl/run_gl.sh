@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
 # usage: dv/gl/run_gl.sh [netlist]
-# The synthesized (or routed) netlist in Icarus, started from X: reset values, every control
-# output known in and after reset, then one RUN_SLICE session of a small reference-model case
-# (dv/gl/gl_slice.json) against the model's signature.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -33,12 +30,29 @@ if [[ $stale == 1 ]]; then
     proc; flatten; opt_clean; write_verilog -noattr $cut" >/dev/null || fail "cut_top netlist failed, see $work/cut.log"
 fi
 
-# the model case, from the reference model, which reads the core under test's capture netlist
+# a model case is made again when its description, the model or the core under test changes
+stale() {
+  local target=$1 source
+  shift
+  [[ -f $target ]] || return 0
+  for source in "$@" dv/model/*.py dv/cut/*.sv; do
+    [[ $source -nt $target ]] && return 0
+  done
+  return 1
+}
+
+# the model cases, from the reference model, which reads the core under test's capture netlist
 make -s build/cut/cut_capture.v >/dev/null || fail "core under test netlist for the model failed"
 case_dir=$work/case
-if [[ ! -f $case_dir/expect.txt || dv/gl/gl_slice.json -nt $case_dir/expect.txt ]]; then
+if stale "$case_dir/expect.txt" dv/gl/gl_slice.json; then
   python3 dv/model/gen_case.py dv/gl/gl_slice.json "$case_dir" >"$work/case.log" 2>&1 ||
     fail "model case failed, see $work/case.log"
+fi
+
+ate_dir=$work/ate_case
+if stale "$ate_dir/ate_stream.txt" dv/gl/gl_ate.json; then
+  python3 dv/model/gen_ate_case.py dv/gl/gl_ate.json "$ate_dir" >"$work/ate_case.log" 2>&1 ||
+    fail "ATE model case failed, see $work/ate_case.log"
 fi
 
 # The cell models carry specify blocks with zero delays, so the netlist runs without them. The
@@ -55,5 +69,5 @@ if grep -Ei 'port .* (expects|got)|padding|pruning' "$work/build.log"; then
   fail "port width mismatch"
 fi
 
-vvp -n "$work/wtn_gl_tb.vvp" "+case=$case_dir" | tee "$work/run.log"
+vvp -n "$work/wtn_gl_tb.vvp" "+case=$case_dir" "+ate_case=$ate_dir" | tee "$work/run.log"
 grep -q '^[0-9]* passed, 0 failed$' "$work/run.log"

@@ -9,27 +9,55 @@ module wtn_gl_tb;
   localparam int unsigned NUM_GROUPS = 4;
   localparam int unsigned ATE_CHANNELS = 8;
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_CAPTURE = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_PREDICT = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CYCLES = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_FAIL_MAP = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_FAULT = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_EN = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_MISR_LO = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_MISR_HI = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMP_STATUS = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ATE_MASK = 12'h080;
   // STATUS bits
   localparam int unsigned ST_BUSY = 0;
   localparam int unsigned ST_DONE = 1;
   localparam int unsigned ST_PASS = 2;
   localparam int unsigned ST_FAIL = 3;
   localparam int unsigned ST_ABORTED = 4;
+  localparam int unsigned ST_ATE = 19;
+  localparam logic [3:0] PHASE_ATE = 4'd10;
+  // COMP_STATUS bits
+  localparam int unsigned CS_REQUESTED = 0;
+  localparam int unsigned CS_ENTERED = 1;
+  localparam int unsigned CS_RUNNING = 2;
+  localparam int unsigned CS_REFUSED = 3;
+  localparam int unsigned CS_OVERRUN = 4;
+  localparam int unsigned CS_ENDED = 5;
+  localparam int unsigned CS_K_SMALL = 6;
+  localparam logic [31:0] COMP_STATUS_RESET = 32'h0000_1700;
   // core under test ports (dv/cut/cut_pkg.sv)
   localparam int unsigned FN_IN_WIDTH = 20;
   localparam int unsigned FN_OUT_WIDTH = 17;
   localparam int unsigned WEIGHT_WIDTH = 4;
   localparam int unsigned PROBE_WIDTH = 16;
   localparam logic [31:0] ID_VALUE = 32'h5754_4E01;
+  // TAP
+  localparam logic [3:0] IR_IDCODE = 4'h1;
+  localparam logic [3:0] IR_COMP_MODE = 4'h8;
+  localparam logic [3:0] IR_IJTAG = 4'h9;
+  localparam logic [3:0] IR_BYPASS = 4'hF;
+  localparam logic [3:0] IR_CAPTURE = 4'b0001;
+  localparam logic [31:0] IDCODE_VALUE = 32'h1574_E0A3;
+  localparam int unsigned COMP_CFG_BITS = 36;
+  localparam int unsigned SIB_COUNT = 4;
+  localparam int unsigned SEGMENT_BITS = 46;
+  localparam int unsigned MARKER_BITS = 16;
+  localparam int unsigned SCAN_BITS = 256;
 
   localparam realtime SYS_HALF = 7.8125;
   localparam realtime TST_HALF = 15.625;
@@ -37,9 +65,14 @@ module wtn_gl_tb;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned KNOWN_CYCLES = 64;
   localparam int unsigned RELEASE_DONE = 40;
-  localparam int unsigned NUM_CONTROLS = 20;
+  localparam int unsigned NUM_CONTROLS = 28;
   localparam int unsigned OTP_WORDS = 1 << 16;
   localparam int unsigned SESSION_MARGIN = 2000;
+  localparam int unsigned NET_WAIT = 32;
+  localparam int unsigned COMP_POLLS = 12;
+  localparam int unsigned ATE_END_LIMIT = 400;
+  localparam int unsigned STREAM_LINES = 8192;
+  localparam logic [7:0] START_CODE = 8'hA5;
 
   // clocks and resets
   logic clk_sys = 1'b0;
@@ -49,9 +82,18 @@ module wtn_gl_tb;
   logic rst_tst_n = 1'b0;
   logic trst_n = 1'b0;
 
+  // clk_tst and tck keep their edges 3 and 5 ns after a clk_sys edge, as in silicon the clocks
+  // are asynchronous and an edge that coincides with clk_sys would only test the order in which
+  // the simulator evaluates the synchronizers
+  localparam realtime TST_OFFSET = 3.0;
+  localparam realtime TCK_OFFSET = 5.0;
+
   always #(SYS_HALF) clk_sys = ~clk_sys;
-  always #(TST_HALF) clk_tst = ~clk_tst;
-  always #(TCK_HALF) tck = ~tck;
+
+  initial begin
+    #(TCK_OFFSET);
+    forever #(TCK_HALF) tck = ~tck;
+  end
 
   // stimulus
   logic psel = 1'b0;
@@ -221,6 +263,13 @@ module wtn_gl_tb;
     if (!qaccept_n && qreq_high_cycles == 3) qaccept_n <= 1'b1;
   end
 
+  // port count of a session: edges from qaccept_n falling to qreq_n rising, edge E excluded
+  int unsigned port_edges = 0;
+  always @(posedge clk_sys) begin
+    #1;
+    if (qaccept_n === 1'b0 && qreq_n === 1'b0) port_edges++;
+  end
+
   // control outputs
   wire [NUM_CONTROLS-1:0] controls = {
     pready,
@@ -237,6 +286,7 @@ module wtn_gl_tb;
     dom_iso_en,
     dom_hold_en,
     dom_mem_bypass,
+    ate_so,
     fault_det,
     fault_inf,
     irq
@@ -244,14 +294,77 @@ module wtn_gl_tb;
 
   int unsigned passed = 0;
   int unsigned failed = 0;
+  int unsigned tdo_en_checks = 0;
+  int unsigned tdo_en_errors = 0;
 
   task automatic check(input string name, input bit ok);
     if (ok) begin
       passed++;
+      $display("pass %s", name);
     end else begin
       failed++;
       $display("FAIL %s at %0t", name, $time);
     end
+  endtask
+
+  // +quick shortens the waits for known outputs to a few cycles, for debugging only
+  bit quick = $test$plusargs("quick");
+
+  // control outputs 1 ns after every clk_sys edge, one check per phase
+  bit watching = 1'b0;
+  string phase = "reset";
+  int unsigned unknown_samples = 0;
+  int unsigned phase_samples = 0;
+  bit [NUM_CONTROLS-1:0] unknown_seen = '0;
+
+  function automatic string control_name(int unsigned index);
+    if (index >= 27) return "pready";
+    if (index == 26) return "pslverr";
+    if (index == 25) return "otp_psel";
+    if (index == 24) return "otp_penable";
+    if (index == 23) return "otp_pwrite";
+    if (index == 22) return "qreq_n";
+    if (index == 21) return "tdo_en";
+    if (index >= 17) return $sformatf("dom_clk[%0d]", index - 17);
+    if (index == 16) return "dom_se";
+    if (index == 15) return "dom_rst_n";
+    if (index == 14) return "dom_test_mode";
+    if (index == 13) return "dom_iso_en";
+    if (index == 12) return "dom_hold_en";
+    if (index == 11) return "dom_mem_bypass";
+    if (index >= 3) return $sformatf("ate_so[%0d]", index - 3);
+    if (index == 2) return "fault_det";
+    if (index == 1) return "fault_inf";
+    return "irq";
+  endfunction
+
+  always @(clk_sys) begin
+    #1;
+    if (watching) begin
+      phase_samples++;
+      if ($isunknown(controls)) begin
+        unknown_samples++;
+        for (int n = NUM_CONTROLS - 1; n >= 0; n--) begin
+          if ($isunknown(controls[n]) && !unknown_seen[n]) begin
+            unknown_seen[n] = 1'b1;
+            $display("unknown: %s is %b first at %0t, %s", control_name(n), controls[n], $time, phase);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic next_phase(input string next);
+    if (unknown_samples != 0) $display("%0d of %0d samples with an unknown control, %s", unknown_samples,
+                                       phase_samples, phase);
+    check({"controls known ", phase}, phase_samples > 0 && unknown_samples == 0);
+    unknown_samples = 0;
+    phase_samples = 0;
+    phase = next;
+  endtask
+
+  task automatic settle(input int unsigned cycles);
+    repeat (quick ? 4 : cycles) @(posedge clk_sys);
   endtask
 
   // APB transfer. Inputs change at the falling edge; pready, prdata and pslverr are read just
@@ -279,8 +392,7 @@ module wtn_gl_tb;
     error = pslverr;
     if (pready !== 1'b1) begin
       error = 1'b1;
-      $display("FAIL apb %s 0x%03h: no pready", write ? "write" : "read", address);
-      failed++;
+      check($sformatf("apb %s 0x%03h: pready", write ? "write" : "read", address), 1'b0);
     end
     @(negedge clk_sys);
     psel = 1'b0;
@@ -300,29 +412,12 @@ module wtn_gl_tb;
     apb(1'b1, address, data, unused, error);
   endtask
 
-  // +quick shortens the known-output windows to a few cycles, for debugging only
-  bit quick = $test$plusargs("quick");
-
-  task automatic check_known(input string phase);
-    bit ok;
-    ok = 1'b1;
-    repeat (quick ? 8 : 2 * KNOWN_CYCLES) begin
-      if (clk_sys) @(negedge clk_sys);
-      else @(posedge clk_sys);
-      #1;
-      if (ok && $isunknown(controls)) begin
-        ok = 1'b0;
-        $display("controls %b at %0t, %s", controls, $time, phase);
-      end
-    end
-    check({"controls known ", phase}, ok);
-  endtask
-
   logic [31:0] read_data;
   logic read_error;
 
-  // the model case of the LBIST session
+  // the model cases
   string case_dir;
+  string ate_dir;
   logic [31:0] case_reg_addr[$];
   logic [31:0] case_reg_value[$];
   logic [31:0] model_cmd;
@@ -348,20 +443,25 @@ module wtn_gl_tb;
     check("reset pready", pready === 1'b0);
     check("reset otp_psel", otp_psel === 1'b0);
     check("reset faults", {fault_det, fault_inf, irq} === 3'b000);
+    check("reset ate_so", ate_so === '0);
+    check("reset tdo_en", tdo_en === 1'b0);
     @(posedge clk_sys);
     #1;
     check("reset dom_clk high", dom_clk === {NUM_GROUPS{1'b1}});
     @(negedge clk_sys);
     #1;
     check("reset dom_clk low", dom_clk === {NUM_GROUPS{1'b0}});
-    check_known("in reset");
+    phase = "in reset";
+    watching = 1'b1;
+    settle(KNOWN_CYCLES);
+    next_phase("after release");
 
     // release
     @(negedge clk_sys);
     rst_tst_n = 1'b1;
     trst_n = 1'b1;
     rst_sys_n = 1'b1;
-    check_known("after release");
+    settle(KNOWN_CYCLES);
 
     repeat (RELEASE_DONE) @(posedge clk_sys);
     #1;
@@ -372,20 +472,240 @@ module wtn_gl_tb;
     check("id read", read_data === ID_VALUE && read_error === 1'b0);
     apb_read(ADDR_STATUS, read_data, read_error);
     check("status known", !$isunknown(read_data) && read_error === 1'b0);
-    check_known("after reads");
+    next_phase("TAP access");
 
-    if ($isunknown({prdata, otp_paddr, otp_pwdata, otp_pstrb, otp_pprot, dom_si, ate_so, tdo})) begin
+    if ($isunknown({prdata, otp_paddr, otp_pwdata, otp_pstrb, otp_pprot, dom_si, tdo})) begin
       $display("note: a data output is still unknown");
     end
+
+    tap_access();
+    next_phase("LBIST session");
 
     if ($value$plusargs("case=%s", case_dir)) begin
       run_slice_case();
     end else begin
       check("no +case given: the LBIST session did not run", 1'b0);
     end
+    next_phase("ATE session");
+
+    if ($value$plusargs("ate_case=%s", ate_dir)) begin
+      run_ate_case();
+    end else begin
+      check("no +ate_case given: the ATE session did not run", 1'b0);
+    end
+    settle(KNOWN_CYCLES);
+    next_phase("end");
+    watching = 1'b0;
+
+    check($sformatf("tdo_en high exactly in Shift-DR and Shift-IR, %0d tck edges", tdo_en_checks),
+          tdo_en_checks > 0 && tdo_en_errors == 0);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // TAP driver. tms and tdi change at the falling edge of tck and tdo is sampled at the rising
+  // edge; the controller state is followed here to check tdo_en at every rising edge.
+  localparam int unsigned TLR = 0;
+  localparam int unsigned RTI = 1;
+  localparam int unsigned SEL_DR = 2;
+  localparam int unsigned CAP_DR = 3;
+  localparam int unsigned SHIFT_DR = 4;
+  localparam int unsigned EXIT1_DR = 5;
+  localparam int unsigned PAUSE_DR = 6;
+  localparam int unsigned EXIT2_DR = 7;
+  localparam int unsigned UPD_DR = 8;
+  localparam int unsigned SEL_IR = 9;
+  localparam int unsigned CAP_IR = 10;
+  localparam int unsigned SHIFT_IR = 11;
+  localparam int unsigned EXIT1_IR = 12;
+  localparam int unsigned PAUSE_IR = 13;
+  localparam int unsigned EXIT2_IR = 14;
+  localparam int unsigned UPD_IR = 15;
+
+  function automatic int unsigned next_state(int unsigned current, logic mode);
+    case (current)
+      TLR: return mode ? TLR : RTI;
+      RTI: return mode ? SEL_DR : RTI;
+      SEL_DR: return mode ? SEL_IR : CAP_DR;
+      CAP_DR: return mode ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR: return mode ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR: return mode ? UPD_DR : PAUSE_DR;
+      PAUSE_DR: return mode ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR: return mode ? UPD_DR : SHIFT_DR;
+      UPD_DR: return mode ? SEL_DR : RTI;
+      SEL_IR: return mode ? TLR : CAP_IR;
+      CAP_IR: return mode ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR: return mode ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR: return mode ? UPD_IR : PAUSE_IR;
+      PAUSE_IR: return mode ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR: return mode ? UPD_IR : SHIFT_IR;
+      default: return mode ? SEL_DR : RTI;
+    endcase
+  endfunction
+
+  int unsigned tap_state = TLR;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tap_state <= TLR;
+    end else begin
+      tdo_en_checks <= tdo_en_checks + 1;
+      if (tdo_en !== (tap_state == SHIFT_DR || tap_state == SHIFT_IR)) begin
+        tdo_en_errors <= tdo_en_errors + 1;
+        if (tdo_en_errors < 5) $display("tdo_en %b in TAP state %0d at %0t", tdo_en, tap_state, $time);
+      end
+      tap_state <= next_state(tap_state, tms);
+    end
+  end
+
+  task automatic jtag_clock(input logic mode, input logic data, output logic sampled);
+    @(negedge tck);
+    tms = mode;
+    tdi = data;
+    @(posedge tck);
+    sampled = tdo;
+    #1;
+  endtask
+
+  task automatic jtag_cycles(input logic mode, input int unsigned count);
+    logic unused;
+    repeat (count) jtag_clock(mode, 1'b0, unused);
+  endtask
+
+  // from Run-Test/Idle through Capture, Shift and Update back to Run-Test/Idle
+  task automatic jtag_scan(input bit instruction, input logic [SCAN_BITS-1:0] data_in,
+                           input int unsigned length, output logic [SCAN_BITS-1:0] data_out);
+    logic sampled;
+    data_out = '0;
+    if (tap_state == TLR) jtag_cycles(1'b0, 1);
+    jtag_cycles(1'b1, 1);
+    if (instruction) jtag_cycles(1'b1, 1);
+    jtag_cycles(1'b0, 2);
+    for (int unsigned n = 0; n < length; n++) begin
+      jtag_clock(n == length - 1, data_in[n], sampled);
+      data_out[n] = sampled;
+    end
+    jtag_cycles(1'b1, 1);
+    jtag_cycles(1'b0, 1);
+  endtask
+
+  task automatic jtag_ir(input logic [3:0] code);
+    logic [SCAN_BITS-1:0] captured;
+    jtag_scan(1'b1, SCAN_BITS'(code), 4, captured);
+    check($sformatf("IR capture 0b%04b with instruction 0x%0h", captured[3:0], code), captured[3:0] === IR_CAPTURE);
+  endtask
+
+  // data register scan with a marker behind it, which comes out after exactly length bits
+  task automatic jtag_dr(input logic [SCAN_BITS-1:0] data_in, input int unsigned length,
+                         output logic [SCAN_BITS-1:0] data_out, input string what);
+    logic [MARKER_BITS-1:0] marker;
+    logic [SCAN_BITS-1:0] shifted;
+    marker = MARKER_BITS'(16'h8001 | (16'h1357 * (length + 1)));
+    jtag_scan(1'b0, (data_in << MARKER_BITS) | SCAN_BITS'(marker), length + MARKER_BITS, shifted);
+    check($sformatf("%s: data register of %0d bits", what, length), MARKER_BITS'(shifted >> length) === marker);
+    data_out = shifted & ((SCAN_BITS'(1) << length) - 1);
+  endtask
+
+  // segment access word: WRITE, ADDR, DATA, ERR
+  function automatic logic [SEGMENT_BITS-1:0] segment_word(bit write, logic [11:0] address, logic [31:0] data);
+    return SEGMENT_BITS'(write) | (SEGMENT_BITS'(address) << 1) | (SEGMENT_BITS'(data) << 13);
+  endfunction
+
+  // Network scan. SIB0 is nearest tdo and each open segment sits between its SIB and the next
+  // one, so bit 0 of the scan is SIB0.
+  logic [3:0] net_open = '0;
+  logic [SEGMENT_BITS-1:0] net_in[SIB_COUNT];
+  logic [SEGMENT_BITS-1:0] net_out[SIB_COUNT];
+
+  task automatic net_scan(input logic [3:0] next, input string what);
+    logic [SCAN_BITS-1:0] data_in;
+    logic [SCAN_BITS-1:0] data_out;
+    logic [3:0] captured;
+    int unsigned position;
+    data_in = '0;
+    position = 0;
+    for (int s = 0; s < SIB_COUNT; s++) begin
+      data_in[position] = next[s];
+      position++;
+      if (net_open[s]) begin
+        data_in[position+:SEGMENT_BITS] = net_in[s];
+        position += SEGMENT_BITS;
+      end
+    end
+    jtag_dr(data_in, position, data_out, what);
+    position = 0;
+    for (int s = 0; s < SIB_COUNT; s++) begin
+      captured[s] = data_out[position];
+      position++;
+      net_out[s] = '0;
+      if (net_open[s]) begin
+        net_out[s] = data_out[position+:SEGMENT_BITS];
+        position += SEGMENT_BITS;
+      end
+    end
+    check($sformatf("%s: SIB capture 0x%0h, update stages 0x%0h", what, captured, net_open), captured === net_open);
+    net_open = next;
+  endtask
+
+  // IDCODE through the instruction register, then two network reads: ATE_MASK2 after an APB
+  // write and COMP_STATUS at its reset value
+  task automatic tap_access();
+    logic [SCAN_BITS-1:0] captured;
+    logic [SEGMENT_BITS-1:0] answer;
+    logic error;
+    logic [31:0] mask_value;
+    mask_value = 32'hC3A5_5A3C;
+
+    jtag_ir(IR_BYPASS);
+    jtag_dr('0, 1, captured, "BYPASS");
+    check("BYPASS captures 0", captured[0] === 1'b0);
+    jtag_ir(IR_IDCODE);
+    jtag_dr('0, 32, captured, "IDCODE");
+    check($sformatf("IDCODE 0x%08h", captured[31:0]), captured[31:0] === IDCODE_VALUE);
+
+    // COMP_STATUS at reset through COMP_MODE and over APB
+    apb_read(ADDR_COMP_STATUS, read_data, error);
+    check($sformatf("COMP_STATUS 0x%08h over APB at reset", read_data), read_data === COMP_STATUS_RESET);
+    jtag_ir(IR_COMP_MODE);
+    jtag_dr('0, COMP_CFG_BITS, captured, "COMP_MODE");
+    check($sformatf("COMP_STATUS 0x%04h through the TAP at reset", captured[15:0]),
+          captured[35:0] === 36'(COMP_STATUS_RESET));
+
+    apb_write(ADDR_ATE_MASK + 12'h008, mask_value, error);
+    check("ATE_MASK2 written over APB", error === 1'b0);
+
+    // open SIB1 (status) and SIB3 (capture and X)
+    jtag_ir(IR_IJTAG);
+    for (int s = 0; s < SIB_COUNT; s++) net_in[s] = segment_word(1'b0, ADDR_ID, '0);
+    net_scan(4'b1010, "network, SIBs closed");
+    jtag_cycles(1'b0, NET_WAIT);
+
+    // reads, answered in the capture of the next scan, which closes the SIBs again
+    net_in[1] = segment_word(1'b0, ADDR_COMP_STATUS, '0);
+    net_in[3] = segment_word(1'b0, ADDR_ATE_MASK + 12'h008, '0);
+    net_scan(4'b1010, "network, SIB1 and SIB3 open");
+    jtag_cycles(1'b0, NET_WAIT);
+    net_in[1] = segment_word(1'b0, ADDR_ID, '0);
+    net_in[3] = segment_word(1'b0, ADDR_ID, '0);
+    net_scan(4'b0000, "network, answers");
+    answer = net_out[1];
+    $display("segment 1 answer: ERR %b DATA 0x%08h ADDR 0x%03h WRITE %b", answer[45], answer[44:13], answer[12:1],
+             answer[0]);
+    check("segment 1 read of COMP_STATUS: ADDR, no ERR", answer[12:1] === ADDR_COMP_STATUS && answer[45] === 1'b0
+          && answer[0] === 1'b0);
+    check("segment 1 read of COMP_STATUS equals its reset value", answer[44:13] === COMP_STATUS_RESET);
+    answer = net_out[3];
+    $display("segment 3 answer: ERR %b DATA 0x%08h ADDR 0x%03h WRITE %b", answer[45], answer[44:13], answer[12:1],
+             answer[0]);
+    check("segment 3 read of ATE_MASK2: ADDR, no ERR", answer[12:1] === ADDR_ATE_MASK + 12'h008
+          && answer[45] === 1'b0 && answer[0] === 1'b0);
+    check("segment 3 read of ATE_MASK2 equals the APB write", answer[44:13] === mask_value);
+    jtag_cycles(1'b0, NET_WAIT);
+    net_scan(4'b0000, "network, SIBs closed again");
+
+    apb_write(ADDR_ATE_MASK + 12'h008, '0, error);
+    check("ATE_MASK2 cleared over APB", error === 1'b0);
+  endtask
 
   // One RUN_SLICE session of a reference-model case (dv/model/gen_case.py): the registers and
   // the OTP image of the case, then the signature, PREDICT, STATUS, ERR and FAULT against the
@@ -451,6 +771,7 @@ module wtn_gl_tb;
     end
     apb_write(ADDR_IRQ_EN, 32'h1, error);
     start_accepts = accepted;
+    port_edges = 0;
     apb_write(ADDR_CMD, model_cmd, error);
     check($sformatf("command 0x%08h accepted", model_cmd), !error);
 
@@ -460,11 +781,6 @@ module wtn_gl_tb;
       @(negedge clk_sys);
       #1;
       session_cycles++;
-      if ($isunknown(controls)) begin
-        $display("controls %b", controls);
-        check("controls known during the session", 1'b0);
-        break;
-      end
     end
     $display("session: irq after %0d cycles, model PREDICT %0d, device accepts %0d", session_cycles,
              model_predict, accepted - start_accepts);
@@ -473,6 +789,9 @@ module wtn_gl_tb;
 
     apb_read(ADDR_PREDICT, value, error);
     check($sformatf("PREDICT 0x%08h, model 0x%08h", value, model_predict), value === model_predict);
+    apb_read(ADDR_CYCLES, value, error);
+    check($sformatf("CYCLES %0d, port count %0d", value, port_edges), value === port_edges
+          && value === model_predict);
     apb_read(ADDR_MISR_LO, low, error);
     apb_read(ADDR_MISR_HI, high, error);
     $display("signature 0x%08h%08h, model 0x%016h", high, low, model_signature);
@@ -488,12 +807,344 @@ module wtn_gl_tb;
     check("ERR clear", value[3:0] === 4'h0);
     apb_read(ADDR_FAULT, value, error);
     check("FAULT clear", value[1:0] === 2'b00 && fault_det === 1'b0 && fault_inf === 1'b0);
-    check_known("after the session");
+    settle(KNOWN_CYCLES);
+  endtask
+
+  // Tester. ate_si changes at the falling edge of clk_tst; ate_so is compared just before the
+  // rising edge, where the tester samples it. Line n of the stream is driven for the edge that
+  // samples it and holds the ate_so expected there; line 0 is the start code.
+  logic [7:0] stream_si[STREAM_LINES];
+  logic [7:0] stream_so[STREAM_LINES];
+  logic [7:0] stream_care[STREAM_LINES];
+  int unsigned stream_length = 0;
+  bit stream_pending = 1'b0;
+  bit stream_active = 1'b0;
+  bit stream_done = 1'b0;
+  int unsigned position = 0;
+  int unsigned care_bits = 0;
+  int unsigned compared = 0;
+  int unsigned mismatches = 0;
+  bit pulse_seen[STREAM_LINES];
+  realtime tst_rise = 0;
+  realtime dom_rise[NUM_GROUPS];
+
+  initial begin
+    #(TST_OFFSET);
+    forever begin
+      #(TST_HALF);
+      tester_sample();
+      clk_tst = 1'b1;
+      tst_rise = $realtime;
+      #(TST_HALF);
+      clk_tst = 1'b0;
+      tester_drive();
+    end
+  end
+
+  function automatic void tester_sample();
+    logic [7:0] differ;
+    if (!stream_active) return;
+    differ = (ate_so ^ stream_so[position]) & stream_care[position];
+    compared += $countones(stream_care[position]);
+    if (differ !== 8'h00) begin
+      mismatches++;
+      if (mismatches <= 10)
+        $display("ate_so 0x%02h at line %0d, model 0x%02h under care 0x%02h, %0t", ate_so, position,
+                 stream_so[position], stream_care[position], $time);
+    end
+  endfunction
+
+  function automatic void tester_drive();
+    if (stream_active) begin
+      position++;
+      if (position >= stream_length) begin
+        stream_active = 1'b0;
+        stream_done = 1'b1;
+      end
+    end else if (stream_pending) begin
+      stream_pending = 1'b0;
+      stream_active = 1'b1;
+      position = 0;
+    end
+    ate_si = stream_active ? stream_si[position] : 8'h00;
+  endfunction
+
+  // group clock rises that coincide with a tester edge of the stream
+  always @(posedge dom_clk[0]) dom_rise[0] = $realtime;
+  always @(posedge dom_clk[1]) dom_rise[1] = $realtime;
+  always @(posedge dom_clk[2]) dom_rise[2] = $realtime;
+  always @(posedge dom_clk[3]) dom_rise[3] = $realtime;
+
+  always @(posedge clk_tst) begin
+    #1;
+    if (stream_active) begin
+      pulse_seen[position] = dom_rise[0] == tst_rise && dom_rise[1] == tst_rise && dom_rise[2] == tst_rise
+          && dom_rise[3] == tst_rise;
+      if ((dom_rise[0] == tst_rise || dom_rise[1] == tst_rise || dom_rise[2] == tst_rise || dom_rise[3] == tst_rise)
+          && !pulse_seen[position])
+        $display("group clocks partly pulsed at stream line %0d", position);
+    end
+  end
+
+  // ate_cfg.txt and ate_stream.txt of dv/model/gen_ate_case.py
+  logic [35:0] ate_comp_cfg;
+  logic [31:0] ate_capture;
+  logic [31:0] ate_mask[5];
+  int unsigned ate_patterns;
+  logic [7:0] model_k_min;
+
+  task automatic read_ate_case(output bit ok);
+    int file;
+    int fields;
+    int unsigned keys;
+    string line;
+    string key;
+    logic [63:0] index;
+    logic [63:0] value;
+    logic [7:0] si;
+    logic [7:0] so;
+    logic [7:0] care;
+    ok = 1'b0;
+    keys = 0;
+    file = $fopen({ate_dir, "/ate_cfg.txt"}, "r");
+    if (file == 0) begin
+      check({"open ", ate_dir, "/ate_cfg.txt"}, 1'b0);
+      return;
+    end
+    while ($fgets(line, file) > 0) begin
+      fields = $sscanf(line, "%s %h", key, value);
+      if (fields != 2) begin
+        check({"ATE configuration line parsed: ", line}, 1'b0);
+        continue;
+      end
+      keys++;
+      if (key == "COMP_CFG") ate_comp_cfg = value[35:0];
+      else if (key == "CFG_CAPTURE") ate_capture = value[31:0];
+      else if (key == "ATE_MASK0") ate_mask[0] = value[31:0];
+      else if (key == "ATE_MASK1") ate_mask[1] = value[31:0];
+      else if (key == "ATE_MASK2") ate_mask[2] = value[31:0];
+      else if (key == "ATE_MASK3") ate_mask[3] = value[31:0];
+      else if (key == "ATE_MASK4") ate_mask[4] = value[31:0];
+      else if (key == "PATTERNS") ate_patterns = value[31:0];
+      else begin
+        check({"ATE configuration key known: ", key}, 1'b0);
+        keys--;
+      end
+    end
+    $fclose(file);
+
+    model_k_min = 'x;
+    file = $fopen({ate_dir, "/ate_model.txt"}, "r");
+    if (file == 0) begin
+      check({"open ", ate_dir, "/ate_model.txt"}, 1'b0);
+      return;
+    end
+    while ($fgets(line, file) > 0) begin
+      fields = $sscanf(line, "%s %h %h", key, index, value);
+      if (fields == 3 && key == "k_min") model_k_min = value[7:0];
+    end
+    $fclose(file);
+
+    stream_length = 0;
+    care_bits = 0;
+    file = $fopen({ate_dir, "/ate_stream.txt"}, "r");
+    if (file == 0) begin
+      check({"open ", ate_dir, "/ate_stream.txt"}, 1'b0);
+      return;
+    end
+    while ($fgets(line, file) > 0) begin
+      fields = $sscanf(line, "%h %h %h", si, so, care);
+      if (fields != 3 || stream_length >= STREAM_LINES) begin
+        check($sformatf("ATE stream line %0d parsed", stream_length), 1'b0);
+        $fclose(file);
+        return;
+      end
+      stream_si[stream_length] = si;
+      stream_so[stream_length] = so;
+      stream_care[stream_length] = care;
+      care_bits += $countones(care);
+      stream_length++;
+    end
+    $fclose(file);
+    check($sformatf("ATE case read: COMP_CFG 0x%09h, %0d patterns, %0d stream lines, %0d care bits", ate_comp_cfg,
+                    ate_patterns, stream_length, care_bits),
+          keys == 8 && !$isunknown(ate_comp_cfg) && ate_comp_cfg[0] === 1'b1 && ate_comp_cfg[34:19] == ate_patterns
+          && ate_patterns >= 4 && stream_length > 0 && stream_si[0] == START_CODE && care_bits > 0
+          && !$isunknown(model_k_min));
+    ok = keys == 8 && stream_length > 0;
+  endtask
+
+  task automatic comp_scan(input logic [35:0] word, output logic [35:0] captured);
+    logic [SCAN_BITS-1:0] data_out;
+    jtag_scan(1'b0, SCAN_BITS'(word), COMP_CFG_BITS, data_out);
+    captured = data_out[35:0];
+  endtask
+
+  // expected group clock pulses at the tester edges of the stream: shift j of period p at line
+  // 6 + WARMUP + pL + j
+  task automatic check_shift_pulses(input int unsigned chain_len, input int unsigned warmup,
+                                    input int unsigned period);
+    int unsigned errors;
+    int unsigned shifts;
+    bit want;
+    errors = 0;
+    shifts = 0;
+    for (int unsigned n = 0; n < stream_length; n++) begin
+      want = n >= 6 + warmup && (n - 6 - warmup) / period <= ate_patterns && (n - 6 - warmup) % period < chain_len;
+      shifts += want;
+      if (pulse_seen[n] !== want) begin
+        errors++;
+        if (errors <= 5) $display("group clocks %b at stream line %0d, expected %b", pulse_seen[n], n, want);
+      end
+    end
+    check($sformatf("%0d shift pulses at the tester edges of %0d stream lines", shifts, stream_length),
+          errors == 0 && shifts == (ate_patterns + 1) * chain_len);
+  endtask
+
+  task automatic run_ate_case();
+    bit ok;
+    logic error;
+    logic [35:0] captured;
+    logic [31:0] value;
+    logic [31:0] apb_status;
+    int unsigned chain_len;
+    int unsigned warmup;
+    int unsigned k;
+    int unsigned polls;
+    int unsigned start_accepts;
+    int unsigned waited;
+
+    read_ate_case(ok);
+    if (!ok) return;
+    chain_len = ate_comp_cfg[8:1];
+    warmup = ate_comp_cfg[12:9];
+    k = ate_comp_cfg[18:13];
+    for (int n = 0; n < stream_length; n++) pulse_seen[n] = 1'b0;
+
+    // registers over APB
+    apb_write(ADDR_CFG_CAPTURE, ate_capture, error);
+    check("CFG_CAPTURE written", !error);
+    for (int n = 0; n < 5; n++) begin
+      apb_write(ADDR_ATE_MASK + 12'(4 * n), ate_mask[n], error);
+      check($sformatf("ATE_MASK%0d written", n), !error);
+    end
+    apb_write(ADDR_IRQ_STATUS, 32'h7, error);
+    apb_write(ADDR_IRQ_EN, 32'h1, error);
+    check("irq low before the ATE session", irq === 1'b0);
+
+    // start through the TAP, then poll COMP_STATUS there until ENTERED or REFUSED
+    start_accepts = accepted;
+    port_edges = 0;
+    jtag_ir(IR_COMP_MODE);
+    comp_scan(ate_comp_cfg, captured);
+    check($sformatf("COMP_CFG start scan captures COMP_STATUS 0x%04h, no dropped update", captured[15:0]),
+          captured[35:16] === '0 && captured[CS_ENDED] === 1'b0);
+    polls = 0;
+    do begin
+      comp_scan('0, captured);
+      polls++;
+    end while (captured[CS_ENTERED] !== 1'b1 && captured[CS_REFUSED] !== 1'b1 && polls < COMP_POLLS);
+    $display("COMP_STATUS 0x%04h through the TAP after %0d polls", captured[15:0], polls);
+    check("COMP_STATUS ENTERED, not REFUSED or REQUESTED", captured[CS_ENTERED] === 1'b1
+          && captured[CS_REFUSED] === 1'b0 && captured[CS_REQUESTED] === 1'b0 && captured[35:16] === '0);
+    if (captured[CS_ENTERED] !== 1'b1) begin
+      apb_read(ADDR_STATUS, value, error);
+      apb_read(ADDR_COMP_STATUS, apb_status, error);
+      $display("STATUS 0x%08h, COMP_STATUS 0x%08h over APB, qreq_n %b", value, apb_status, qreq_n);
+      check("ATE session entered: stream, ate_so, shift pulses and session end not checked", 1'b0);
+      return;
+    end
+
+    apb_read(ADDR_STATUS, value, error);
+    $display("STATUS 0x%08h entered", value);
+    check("STATUS BUSY and ATE, PHASE ATE", value[ST_BUSY] === 1'b1 && value[ST_ATE] === 1'b1
+          && value[11:8] === PHASE_ATE);
+    apb_read(ADDR_PREDICT, value, error);
+    check("PREDICT 0 in the ATE session", value === 32'h0);
+    check("domain isolated in test mode, dom_se high, dom_rst_n high",
+          {dom_iso_en, dom_hold_en, dom_mem_bypass, dom_test_mode, dom_se, dom_rst_n} === 6'b111111);
+    check("Q-channel request accepted", accepted > start_accepts && qreq_n === 1'b0);
+
+    // the framer is armed within four tester edges of ENTERED
+    repeat (4) @(posedge clk_tst);
+    stream_pending = 1'b1;
+    wait (stream_active);
+    waited = 0;
+    do begin
+      apb_read(ADDR_COMP_STATUS, value, error);
+      waited++;
+    end while (value[CS_RUNNING] !== 1'b1 && waited < 20);
+    check($sformatf("COMP_STATUS 0x%04h RUNNING after the start code", value[15:0]), value[CS_RUNNING] === 1'b1);
+    wait (stream_done);
+
+    // normal end after the final unload period
+    waited = 0;
+    while (irq !== 1'b1 && waited < ATE_END_LIMIT) begin
+      @(negedge clk_sys);
+      #1;
+      waited++;
+    end
+    $display("ATE session: %0d of %0d care bits of ate_so compared, %0d mismatching lines, irq %0d cycles after the stream",
+             compared, care_bits, mismatches, waited);
+    check("every ate_so care bit compared", compared == care_bits && compared > 0);
+    check("ate_so equals the model's compacted values", mismatches == 0);
+    check("ATE session ends with irq", irq === 1'b1);
+    check_shift_pulses(chain_len, warmup, 4 + warmup + chain_len + k);
+
+    // the domain after the end
+    #1;
+    check("end: isolation released, dom_rst_n high, dom_se low, qreq_n high",
+          {dom_iso_en, dom_hold_en, dom_mem_bypass, dom_test_mode, dom_se, dom_rst_n, qreq_n} === 7'b0000011);
+    ok = 1'b1;
+    repeat (8) begin
+      @(posedge clk_sys);
+      #1;
+      ok &= dom_clk === {NUM_GROUPS{1'b1}};
+      @(negedge clk_sys);
+      #1;
+      ok &= dom_clk === {NUM_GROUPS{1'b0}};
+    end
+    check("end: every dom_clk runs on clk_sys", ok);
+    ok = 1'b1;
+    repeat (16) begin
+      @(posedge clk_tst);
+      #1;
+      ok &= ate_so === '0;
+    end
+    check("end: ate_so 0", ok);
+
+    apb_read(ADDR_STATUS, value, error);
+    $display("STATUS 0x%08h after the ATE session", value);
+    check("STATUS DONE and ATE, not BUSY, ABORTED or PASS", value[ST_DONE] === 1'b1 && value[ST_ATE] === 1'b1
+          && value[ST_BUSY] === 1'b0 && value[ST_ABORTED] === 1'b0 && value[ST_PASS] === 1'b0);
+    apb_read(ADDR_COMP_STATUS, apb_status, error);
+    $display("COMP_STATUS 0x%08h after the ATE session", apb_status);
+    check("COMP_STATUS ENDED and RUNNING, not REQUESTED, REFUSED, OVERRUN or K_SMALL",
+          apb_status[CS_ENDED] === 1'b1 && apb_status[CS_RUNNING] === 1'b1 && apb_status[CS_REQUESTED] === 1'b0
+          && apb_status[CS_REFUSED] === 1'b0 && apb_status[CS_OVERRUN] === 1'b0 && apb_status[CS_K_SMALL] === 1'b0);
+    check($sformatf("COMP_STATUS K_MIN 0x%02h, model 0x%02h", apb_status[15:8], model_k_min),
+          apb_status[15:8] === model_k_min && apb_status[31:16] === '0);
+    apb_read(ADDR_IRQ_STATUS, value, error);
+    check("IRQ_STATUS DONE", value[0] === 1'b1);
+    apb_read(ADDR_PREDICT, value, error);
+    check("PREDICT 0 after the ATE session", value === 32'h0);
+    apb_read(ADDR_CYCLES, value, error);
+    check($sformatf("CYCLES %0d, port count %0d", value, port_edges), value === port_edges && value > 0);
+    apb_read(ADDR_ERR, value, error);
+    check("ERR clear", value[3:0] === 4'h0);
+    apb_read(ADDR_FAULT, value, error);
+    check("FAULT clear", value[1:0] === 2'b00 && fault_det === 1'b0 && fault_inf === 1'b0);
+    check("one quiesce", accepted - start_accepts == 1);
+
+    jtag_cycles(1'b0, 16);
+    comp_scan('0, captured);
+    check($sformatf("COMP_STATUS 0x%04h through the TAP equals APB", captured[15:0]),
+          captured[15:0] === apb_status[15:0] && captured[35:16] === '0);
   endtask
 
   // cycle watchdog
   initial begin
-    repeat (RESET_CYCLES + 5 * KNOWN_CYCLES + RELEASE_DONE + 100_000) @(posedge clk_sys);
+    repeat (RESET_CYCLES + 2 * KNOWN_CYCLES + RELEASE_DONE + 60_000) @(posedge clk_sys);
     $display("FAIL watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
