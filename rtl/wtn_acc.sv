@@ -43,6 +43,7 @@ module wtn_acc
   logic access_error;
   logic [DATA_W-1:0] access_rdata;
   logic bus_in_reset;
+  logic reset_pending;
   logic net_valid;
   logic net_write;
   apb_addr_t net_addr;
@@ -54,8 +55,22 @@ module wtn_acc
   comp_cfg_t ate_cfg;
   logic jtag_reset;
 
+  // bus reset
+  // rst follows rst_sys_n only through the synchronizer stages, and after a one-cycle reset
+  // it rises only after rst_sys_n is high again. A flop set by the raw port keeps the bus
+  // stalled from rst_sys_n falling until rst has taken over.
+  always_ff @(posedge clk or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      reset_pending <= 1'b1;
+    end else begin
+      reset_pending <= 1'b0;
+    end
+  end
+
+  assign bus_in_reset = rst || reset_pending || !rst_sys_n;
+
   // apb access phase as a register access
-  assign access_valid = psel && penable && !rst;
+  assign access_valid = psel && penable && !rst && !reset_pending;
 
   wtn_acc_regs u_regs (
       .clk         (clk),
@@ -85,13 +100,9 @@ module wtn_acc
       .irq         (irq)
   );
 
-  // rst only follows rst_sys_n through the synchronizer stages, so the raw
-  // port also holds pready low to keep the bus stalled in that gap
-  assign bus_in_reset = rst || !rst_sys_n;
-
-  assign pready = access_ready && !bus_in_reset;
+  assign pready  = access_ready && !bus_in_reset;
   assign pslverr = access_valid && pready && access_error;
-  assign prdata = access_rdata;
+  assign prdata  = access_rdata;
 
   // tap
   // tap_reset is set asynchronously by trst_n and released on a tck edge, so it serves as the

@@ -236,13 +236,23 @@ module wtn_gold
       .crc_out(crc_next)
   );
 
-  // rst follows rst_sys_n only through the synchronizer stages, so the raw
-  // input keeps the master idle from the first cycle of a system reset
+  // rst follows rst_sys_n only through the synchronizer stages, and after a one-cycle reset it
+  // rises only after rst_sys_n is high again, so the raw input and a flop set by it keep the
+  // master idle from the first cycle of a system reset until rst has taken over
   logic select;
   logic enable;
+  logic reset_pending;
 
-  assign otp_psel = select && rst_sys_n && !rst;
-  assign otp_penable = enable && rst_sys_n && !rst;
+  always_ff @(posedge clk or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      reset_pending <= 1'b1;
+    end else begin
+      reset_pending <= 1'b0;
+    end
+  end
+
+  assign otp_psel = select && rst_sys_n && !reset_pending && !rst;
+  assign otp_penable = enable && rst_sys_n && !reset_pending && !rst;
 
   // engine and apb master
   always_ff @(posedge clk) begin

@@ -66,7 +66,12 @@ module wtn_top
     output logic irq
 );
 
+  localparam int unsigned QREQ_HOLD_EDGES = 3;
+
   logic rst;
+  logic qreq_n_channel;
+  logic qreq_hold;
+  logic [QREQ_HOLD_EDGES-1:0] qreq_hold_stage;
 
   wtn_ctrl_if ctrl_if ();
   wtn_gold_if gold_if ();
@@ -142,9 +147,26 @@ module wtn_top
       .qaccept_n(qaccept_n),
       .qdeny    (qdeny),
       .qactive  (qactive),
-      .qreq_n   (qreq_n),
+      .qreq_n   (qreq_n_channel),
       .dom_rst_n(dom_rst_n)
   );
+
+  // qreq_n over a system reset
+  // The Q-Channel device leaves reset with rst_sys_n, which can be before rst has set the
+  // channel's qreq_n register. Flops set by the raw port hold qreq_n high up to the third edge
+  // after rst_sys_n rises, one edge after the shortest sampled reset has set the register, so
+  // qreq_n cannot glitch. A pulse that no edge samples is cleared the same way.
+  always_ff @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      qreq_hold_stage <= '1;
+    end else begin
+      qreq_hold_stage <= {qreq_hold_stage[QREQ_HOLD_EDGES-2:0], 1'b0};
+    end
+  end
+
+  assign qreq_hold = qreq_hold_stage[QREQ_HOLD_EDGES-1];
+
+  assign qreq_n = qreq_n_channel || qreq_hold;
 
   // test controls and masks
   wtn_xctl u_xctl (

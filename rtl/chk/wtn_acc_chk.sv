@@ -61,9 +61,9 @@ module wtn_acc_chk
       && paddr < ADDR_DIAG_DATA + apb_addr_t'(4 * NUM_CHAINS / 32);
   assign complete = psel && penable && pready;
 
-  // reset
+  // reset, also at the edge after rst_sys_n was sampled low, before rst has risen
   a_no_ready_in_reset :
-  assert property (@(posedge clk) rst || !rst_sys_n |-> !pready);
+  assert property (@(posedge clk) rst || !rst_sys_n || !$past(rst_sys_n) |-> !pready);
 
   // apb4 master side, checked on the bench
   a_penable_in_transfer :
@@ -95,7 +95,9 @@ module wtn_acc_chk
   // apb4 slave side
   a_no_wait_state :
   assert property (@(posedge clk) disable iff (rst)
-      psel && !penable && !cmd_write && !diag_read |=> pready || rst || !rst_sys_n);
+      psel && !penable && !cmd_write && !diag_read |=> pready || rst || !rst_sys_n || !$past(
+      rst_sys_n
+  ));
 
   a_diag_one_wait_state :
   assert property (@(posedge clk) disable iff (rst || !rst_sys_n)
@@ -178,9 +180,10 @@ module wtn_acc_chk
   a_cmd_wait_bound :
   assert property (@(posedge clk) disable iff (rst) cmd_wait <= CMD_MAX_WAIT);
 
-  // configuration moves only while idle
+  // configuration moves only while idle or by the reset itself, which after a one-cycle rst is
+  // seen only at the next edge
   a_cfg_idle :
-  assert property (@(posedge clk) disable iff (rst) !$stable(cfg) |-> !$past(busy));
+  assert property (@(posedge clk) disable iff (rst) !$stable(cfg) |-> !$past(busy) || $past(rst));
 
   // sticky bits and lines
   a_irq_line :

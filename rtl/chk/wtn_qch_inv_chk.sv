@@ -1,7 +1,10 @@
 module wtn_qch_inv_chk (
     input logic clk_sys,
+    input logic rst_sys_n,
     input logic rst,
     input logic qreq_n,
+    input logic qreq_n_port,
+    input logic qreq_hold,
     input logic qaccept_n,
     input logic qdeny,
     input logic cancel,
@@ -91,12 +94,22 @@ module wtn_qch_inv_chk (
       qreq_n
   ) |-> (rst_last || (!dom_iso_en && !dom_test_mode && dom_rst_n)));
 
+  // port over a system reset
+  a_qreq_high_in_reset :
+  assert property (@(posedge clk_sys) !rst_sys_n |-> qreq_n_port);
+
+  a_hold_ends_high :
+  assert property (@(posedge clk_sys) $fell(qreq_hold) |-> qreq_n && $past(qreq_n));
+
 endmodule
 
 bind wtn_top wtn_qch_inv_chk u_qch_inv_chk (
     .clk_sys(clk_sys),
+    .rst_sys_n(rst_sys_n),
     .rst(rst),
-    .qreq_n(qreq_n),
+    .qreq_n(qreq_n_channel),
+    .qreq_n_port(qreq_n),
+    .qreq_hold(qreq_hold),
     .qaccept_n(qaccept_n),
     .qdeny(qdeny),
     .cancel(qch_if.cancel),
