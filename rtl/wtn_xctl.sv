@@ -43,10 +43,11 @@ module wtn_xctl
 
   // Isolation and hold are set an edge before test mode and bypass and cleared an edge
   // after them. In reset test mode and bypass follow isolation, so a reset that arrives
-  // with the domain functional sets them one edge after the clamp.
+  // with the domain functional sets them one edge after the clamp. entering is set in reset
+  // so that a reset of one edge, over before isolation is seen, still sets them.
   always_ff @(posedge clk) begin
     if (rst) begin
-      entering <= 1'b0;
+      entering <= 1'b1;
       controls.iso_en <= CONTROLS_ASSERTED.iso_en;
       controls.hold_en <= CONTROLS_ASSERTED.hold_en;
       if (isolated) begin

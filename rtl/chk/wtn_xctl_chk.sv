@@ -46,7 +46,8 @@ module wtn_xctl_chk
     testing_last <= testing;
     rst_last <= rst;
     rst_before <= rst_last;
-    entered <= enter && !rst;
+    // a reset enters like a command, so a reset of one edge still sets test mode after it
+    entered <= enter || rst;
   end
 
   // the pairs move together
