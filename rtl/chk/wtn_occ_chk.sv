@@ -61,8 +61,10 @@ module wtn_occ_chk
   a_force_only_at_end :
   assert property (@(posedge clk_sys) disable iff (rst) force_sys |-> !ate_sel_tst);
 
+  // the force is decided on the stop seen one edge earlier, which a tester reset may clear
+  // in the edge that sets force_sys
   a_force_only_stopped :
-  assert property (@(posedge clk_sys) disable iff (rst) $rose(force_sys) |-> tst_stopped);
+  assert property (@(posedge clk_sys) disable iff (rst) $rose(force_sys) |-> $past(tst_stopped));
 
   a_gates_exclusive_sys :
   assert property (@(posedge clk_sys) disable iff (rst) !(mux_active_a && mux_active_b));
