@@ -3,6 +3,8 @@ module wtn_tb_monitor
 (
     input logic       clk_sys,
     input logic       rst_sys_n,
+    input logic       clk_tst,
+    input logic       ate_session,
     input logic       qreq_n,
     input logic       qaccept_n,
     input logic       qactive,
@@ -41,6 +43,16 @@ module wtn_tb_monitor
   logic active_sampled;
   longint unsigned active_edge;
   bit seen_active;
+
+  // an ATE session holds the mux on clk_tst, or switches it, from edge 3 on
+  // while dom_se is high, so up to a capture window or the exit
+  bit owned;
+  longint unsigned owned_edge0;
+  bit tester_clock;
+
+  // the system reset seen at the ports, from its first edge to r + 27
+  bit reset_window;
+  longint unsigned reset_first;
 
   // session measurement from the ports
   longint unsigned edge0;
@@ -90,7 +102,15 @@ module wtn_tb_monitor
     word[T_INF] = fault_inf;
     word[T_IRQ] = irq;
     samples_out_of_reset = rst_sys_n ? samples_out_of_reset + 1 : 0;
-    if (wtn_tb_pkg::armed) check_order(word);
+    // qreq_n rises at once when rst_sys_n falls, which can be before this
+    // sample, so the mux state of the session is kept through the reset
+    if (qreq_n && rst_sys_n) owned = 0;
+    else if (!accept_sampled && !owned) begin
+      owned = 1;
+      owned_edge0 = this_edge;
+    end
+    tester_clock = ate_session && owned && this_edge >= owned_edge0 + 3 && dom_se;
+    if (wtn_tb_pkg::armed) check_order(word, this_edge);
     older_word = prior_word;
     prior_word = word;
     if (armed) begin
@@ -114,7 +134,8 @@ module wtn_tb_monitor
   // Isolation and hold rise at least one edge before test mode and bypass and
   // fall at least one edge after them, with dom_rst_n asserted when they fall.
   // Outside a system reset dom_se is low for two edges before dom_rst_n falls.
-  function automatic void check_order(logic [15:0] word);
+  // A one-cycle reset has ended by its third edge, at which dom_rst_n may still fall.
+  function automatic void check_order(logic [15:0] word, longint unsigned this_edge);
     logic controls_now;
     logic controls_prior;
     logic isolated_now;
@@ -142,7 +163,8 @@ module wtn_tb_monitor
                        word[T_RST]));
       end
     end
-    if (prior_word[T_RST] && !word[T_RST] && samples_out_of_reset >= 3) begin
+    if (prior_word[T_RST] && !word[T_RST] && samples_out_of_reset >= 3
+        && !(reset_window && this_edge <= reset_first + 2)) begin
       reset_asserts++;
       if (prior_word[T_SE] || older_word[T_SE]) begin
         order_errors++;
@@ -230,26 +252,74 @@ module wtn_tb_monitor
     end
   end
 
-  // domain outputs in system reset: other outputs from the third edge sampling
-  // rst_sys_n low, test mode, bypass and dom_clk from the fourth, or dom_clk
-  // from the eighth at power-up
+  // Domain outputs in system reset: other outputs from the third edge that
+  // samples rst_sys_n low, test mode and bypass from the fourth. Edges are
+  // counted from the first such edge, also past the end of a shorter reset,
+  // and dom_clk is checked up to the edge that sets dom_rst_n again.
+  localparam int unsigned RESET_RELEASE = RESET_ISO_OFF + 16;
+
   int unsigned reset_edges = 0;
   bit powered_up = 0;
+  bit power_up_reset;
+  bit mux_tester;
+  longint unsigned reset_release;
+  realtime reset_fall = 0.0;
+  realtime tester_rise = -1.0;
+
+  always @(negedge rst_sys_n) reset_fall = $realtime;
+  always @(posedge clk_tst) tester_rise = $realtime;
+
+  // dom_clk runs free on clk_sys at edge e: from the fourth edge of the reset
+  // (the eighth at power-up) with the mux on clk_sys. With the mux on clk_tst,
+  // from the fourteenth with clk_tst running, and with clk_tst parked from the
+  // fourth or from r + 8, r the first clk_sys edge after the last tester rise.
+  // A clk_tst that stops during the reset is given the later of the two.
+  function automatic bit clocks_due(longint unsigned e);
+    longint unsigned count;
+    longint unsigned tester_edge;
+    count = e - reset_first + 1;
+    if (!mux_tester) return count >= (power_up_reset ? 8 : 4);
+    tester_edge = 0;
+    if (tester_rise >= 0) tester_edge = longint'($floor((tester_rise + SYS_HALF) / SYS_PERIOD)) + 1;
+    if (tester_rise < reset_fall) return count >= 4 && e >= tester_edge + 8;
+    return count >= 14 && ($realtime - tester_rise < 3 * SYS_PERIOD || e >= tester_edge + 8);
+  endfunction
+
   always @(posedge clk_sys) begin
+    longint unsigned this_edge;
+    bit due;
+    this_edge = edge_count + 1;
     if (rst_sys_n) begin
-      if (reset_edges != 0) powered_up = 1;
+      if (reset_edges != 0) begin
+        powered_up = 1;
+        reset_release = this_edge;
+      end
       reset_edges = 0;
+      if (reset_window && this_edge > reset_release + RESET_RELEASE) reset_window = 0;
     end else begin
+      if (reset_edges == 0) begin
+        mux_tester = tester_clock || (reset_window && mux_tester);
+        power_up_reset = !powered_up;
+        reset_first = this_edge;
+        reset_window = 1;
+      end
       reset_edges++;
     end
-    if (wtn_tb_pkg::armed && reset_edges >= 3) begin
+    due = reset_window && clocks_due(this_edge);
+    if (wtn_tb_pkg::armed && (reset_edges >= 3 || due)) begin
       #(SYS_HALF / 2);
-      if (!(dom_rst_n == 0 && dom_se == 0 && dom_iso_en && dom_hold_en && qreq_n && !fault_det && !fault_inf && !irq)
-          || (!(dom_mem_bypass && dom_test_mode) && reset_edges >= 4)
-          || (dom_clk != 4'hF && reset_edges >= (powered_up ? 4 : 8)))
-        fail($sformatf("outputs in system reset: clk %b rst_n %b se %b iso %b hold %b bypass %b test %b qreq_n %b det %b inf %b irq %b",
-                       dom_clk, dom_rst_n, dom_se, dom_iso_en, dom_hold_en, dom_mem_bypass, dom_test_mode, qreq_n,
-                       fault_det, fault_inf, irq));
+      if (reset_edges >= 3 && (!(dom_rst_n == 0 && dom_se == 0 && dom_iso_en && dom_hold_en && qreq_n && !fault_det
+                                  && !fault_inf && !irq) || (!(dom_mem_bypass && dom_test_mode) && reset_edges >= 4)))
+        fail($sformatf("outputs in system reset: rst_n %b se %b iso %b hold %b bypass %b test %b qreq_n %b det %b inf %b irq %b",
+                       dom_rst_n, dom_se, dom_iso_en, dom_hold_en, dom_mem_bypass, dom_test_mode, qreq_n, fault_det,
+                       fault_inf, irq));
+      if (due && dom_clk_port != 4'hF)
+        fail($sformatf("dom_clk %b, not running on clk_sys at reset edge %0d (mux on clk_tst %b)", dom_clk_port,
+                       this_edge - reset_first + 1, mux_tester));
+      #(SYS_HALF);
+      if (due && dom_clk_port != 4'h0)
+        fail($sformatf("dom_clk %b high in the low phase of clk_sys at reset edge %0d (mux on clk_tst %b)",
+                       dom_clk_port, this_edge - reset_first + 1, mux_tester));
     end
   end
 

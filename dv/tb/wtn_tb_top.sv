@@ -206,7 +206,8 @@ module wtn_tb_top;
   // The monitor's pulse-width rule holds for clk_sys pulses only. While an ATE
   // test sets ate_clocks the monitor sees no group clock, and the check below
   // takes over. The flag changes just after a falling clk_sys edge while
-  // dom_clk follows clk_sys, so the monitor sees no cut pulse.
+  // dom_clk follows clk_sys, so the monitor sees no cut pulse. The monitor also
+  // takes the flag as the tester's ATE session when it judges a system reset.
   bit ate_clocks = 1'b0;
   logic [3:0] mon_dom_clk;
   assign mon_dom_clk = ate_clocks ? 4'h0 : dom_clk;
@@ -230,6 +231,8 @@ module wtn_tb_top;
   wtn_tb_monitor u_mon (
       .clk_sys       (clk_sys),
       .rst_sys_n     (rst_sys_n),
+      .clk_tst       (clk_tst),
+      .ate_session   (ate_clocks),
       .qreq_n        (qreq_n),
       .qaccept_n     (qaccept_n),
       .qactive       (qactive),
