@@ -7,18 +7,29 @@
 # LBIST: case.json, then otp.hex, expect.txt and model.txt of gen_case.py for it, and random.txt,
 # one "<key> <index> <hex value>" per line:
 #   op|slice|slices|irq_en|otp_wait|accept_delay|exit_delay|deny_release|denials 0 <value>
-#   kind 0 <disturbance, see KINDS>      at 0 <planned edge from edge 0>
-#   defect|inject_word|inject_kind|inject_count|locked_addr|locked_data 0 <value>
-#   predict|x0|status|fail_map|err|fault|irq|diag|first_fail <a> <value>
-#                                        outcome of the session (first_fail: last shift edge of
+#   kind 0 <disturbance, see KINDS>      at 0 <planned edge>      phase 0 <EARLY_PHASES index>
+#   defect|inject_word|inject_kind|inject_count|locked_addr|locked_data|hold_word 0 <value>
+#   predict|x0|status|status_mask|fail_map|err|fault|irq|first_fail <a> <value>
+#                                        outcome of the first session (first_fail: last shift edge of
 #                                        the first failing slice, or 0); for an abort or a wake abort
-#                                        one row per abort edge a around the planned edge,
-#                                        otherwise index 0
-#   diag_run 0 <0|1>  diag_status|diag_fault|diag_irq 0 <value> after the diagnostic session
+#                                        one row per abort edge a around the planned edge, otherwise
+#                                        index 0; an early abort has rows 0 to 14 of the accepted
+#                                        request (0 and 1 cancel it) and the row UNOWNED for an abort
+#                                        after which the device accepts nothing
+#   exit_quiet|exit_late|exit_release 0 <edges after E>   quiet_err|quiet_fault 0 <before the timeout>
+#   diag_run 0 <0|1>
+#   diag_predict|diag_x0|diag_status|diag_fault|diag_irq|diag_word|diag_err|diag_valid <a> <value>
+#                                        outcome of the diagnostic session, by abort edge a of it
+#   diag_predict_start 0 <PREDICT when it starts>
+#   diag_at|diag_interval|diag_word_addr|diag_inject|diag_count|diag_hold 0 <value>
 #   reset_bypass|reset_iso|reset_rst 0 <edge after r>   release edges after a system reset
 #
-# ATE: case.json, the files of gen_ate_case.py and random_ate.txt with tst_half (clk_tst half
-# period in ps) and stop (stream line at which clk_tst is parked).
+# ATE: case.json, the files of gen_ate_case.py and random_ate.txt, "<key> 0 <hex value>":
+#   tst_half (clk_tst half period in ps), stop (stream line at which clk_tst is parked),
+#   kind (ATE_KINDS), phase (ATE_PHASES), line (stream line of the end cause), wait (clk_sys cycles
+#   from ENTERED in the start-code wait), clock (ATE_CLOCKS), stop_after, width (reset pulse in
+#   clk_sys cycles), exact, status, comp_status, comp_status_mask, k_min, reset_comp_status and the
+#   reset rows
 
 import argparse
 import functools
@@ -37,18 +48,31 @@ import wtn_diag_model  # noqa: E402
 import wtn_model as wm  # noqa: E402
 import wtn_sim4  # noqa: E402
 
-# the disturbance goes round with the seed, so that any ten seeds in a row have each once
+# the disturbance goes round with the seed, so that any 17 seeds in a row have each once
 KINDS = ('none', 'abort', 'wake_abort', 'wake_seen', 'deny', 'otp_retry', 'otp_fatal', 'reset', 'locked',
-         'defect')
+         'defect', 'early_abort', 'pready_hold', 'exit_timeout', 'diag_abort', 'diag_wake', 'diag_otp',
+         'diag_reset')
+DIAG_KINDS = ('diag_abort', 'diag_wake', 'diag_otp', 'diag_reset')
+EARLY_PHASES = ('fetch', 'quiesce', 'deny_wait', 'accept')
 
-# session size: cycles of the first session, and patterns simulated one at a time below 150 shifts
+ATE_KINDS = ('clock_stop', 'abort', 'stop', 'wake_abort', 'tst_reset', 'jtag_reset', 'sys_reset')
+ATE_PHASES = ('start_wait', 'mask', 'warmup', 'shift', 'capture')
+ATE_CLOCKS = ('running', 'parked', 'stopping')
+
+# session size: cycles of the first session, and patterns simulated one at a time below 150 shifts,
+# fewer where the defect model runs the failing session and its rerun
 CYCLE_BUDGET = 24000
 SHORT_CHAIN_PATTERNS = 64
+DIAG_SHORT_CHAIN_PATTERNS = 32
 
-# status and irq bits
+# status, irq, diag and comp_status bits
 DONE, PASS, FAIL, ABORTED = 1 << 1, 1 << 2, 1 << 3, 1 << 4
-WAKE_SEEN, DIAG_SESSION = 1 << 17, 1 << 18
+WAKE_SEEN, DIAG_SESSION, ATE = 1 << 17, 1 << 18, 1 << 19
+STATUS_MASK = DONE | PASS | FAIL | ABORTED | WAKE_SEEN
 IRQ_DONE, IRQ_ERR, IRQ_DIAG = 1, 2, 4
+DIAG_VALID, DIAG_INVALID = 1, 4
+DIAG_LOCATED = DIAG_VALID | 0x3F << 8 | 0x3FF << 14
+CS_RUNNING, CS_ENDED = 1 << 2, 1 << 5
 
 # release after a system reset, in edges after r (reset section of the specification)
 RESET_BYPASS = 10
@@ -59,18 +83,34 @@ RESET_HOLD_DEFAULT = 16
 ABORT_BEFORE = 3
 ABORT_AFTER = 12
 
+# outcome row of an early abort whose session never reaches edge 0
+UNOWNED = 0x10000
+
+# exit timeout: ERR read this many cycles before and after CFG_QTIMEOUT has passed since E
+EXIT_QUIET = 6
+EXIT_LATE = 8
+
+# stream lines between an ATE end cause and the last shift of the final period
+ATE_END_MARGIN = 16
+
+# stream lines after the start code in which a tester reset races RUNNING into COMP_STATUS
+RUNNING_RACE = 3
+
 # clk_tst half periods in ps for 24 to 32 MHz
 TST_HALF_MIN = 15625
 TST_HALF_MAX = 20833
 
 LOCKED_ADDRESSES = (0x004, 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x080, 0x084, 0x088, 0x08C, 0x090)
 
+# a seed whose defect the model does not see in the first session is drawn again
+DIAG_DRAWS = 6
+
 
 def pick(rng, values):
     return values[int(rng.integers(0, len(values)))]
 
 
-def draw_config(rng, want_diag=False):
+def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS):
     while True:
         command = pick(rng, ('RUN', 'RUN', 'RUN_SLICE'))
         mode = pick(rng, ('SLICE', 'KEYON'))
@@ -87,7 +127,7 @@ def draw_config(rng, want_diag=False):
         per_pattern = chain_len + window
         most = min(wm.MAX_PATS, (CYCLE_BUDGET // slices - chain_len) // per_pattern)
         if chain_len < wm.MAX_CHAIN_LEN:
-            most = min(most, SHORT_CHAIN_PATTERNS // runs)
+            most = min(most, short_patterns // runs)
         most -= most % wm.INTERVAL_PATS
         if most < wm.MIN_PATS:
             continue
@@ -147,6 +187,12 @@ def read_model(path):
     return values
 
 
+def interval_end(config, interval):
+    """Last shift edge of interval k's unload window in a slice loaded at edge K_ENTER."""
+    span = config.chain_len + config.capture.window()
+    return wm.K_ENTER + (wm.INTERVAL_PATS * interval + wm.INTERVAL_PATS) * span + config.chain_len
+
+
 def draw_disturbance(rng, seed, case, config, op, order):
     kind = KINDS[seed % len(KINDS)]
     keyon = config.mode == wm.MODE_KEYON and op == wm.OP_RUN
@@ -155,6 +201,8 @@ def draw_disturbance(rng, seed, case, config, op, order):
     plan = {'kind': kind, 'at': 0}
     if kind == 'wake_abort' and not config.wake_abort or kind == 'wake_seen' and config.wake_abort:
         case['qch']['wake_abort'] = kind == 'wake_abort'
+    if kind == 'diag_wake':
+        case['qch']['wake_abort'] = True
     if kind in ('abort', 'wake_abort'):
         plan['at'] = int(rng.integers(3, end + 8))
     elif kind == 'wake_seen':
@@ -176,13 +224,68 @@ def draw_disturbance(rng, seed, case, config, op, order):
             plan['inject_count'] = int(rng.integers(1, config.otp_retries + 1)) if config.otp_retries else 0
         else:
             case['bad_record'] = {str(index): pick(rng, gen_case.BAD_RECORDS)}
-    elif kind == 'defect':
+    elif kind in ('defect', *DIAG_KINDS):
         case['defect'] = pick(rng, ('stuck', 'slow'))
         plan['defect'] = 1 if case['defect'] == 'stuck' else 2
+    elif kind == 'early_abort':
+        draw_early_abort(rng, case, plan)
+    elif kind == 'pready_hold':
+        plan['position'] = int(rng.integers(0, len(order)))
+        plan['hold_word'] = ((config.otp_base >> 2) + order[plan['position']] * wm.OTP_SET_WORDS
+                             + int(rng.integers(0, 11)))
+    elif kind == 'exit_timeout':
+        case['qtimeout'] = int(rng.integers(64, 400))
+        plan['exit_release'] = case['qtimeout'] + EXIT_LATE + int(rng.integers(4, 60))
     if kind == 'otp_retry' and plan['inject_count'] == 0:
         plan['kind'] = 'none'
     plan['keyon'] = keyon
     return plan
+
+
+def draw_early_abort(rng, case, plan):
+    """ABORT before edge 3: in the fetch, the quiesce, the denial wait or around the accept."""
+    phase = pick(rng, EARLY_PHASES)
+    plan['phase'] = EARLY_PHASES.index(phase)
+
+    # a denial must leave a retry, so that it never sets ERR = DENIED
+    if phase == 'fetch':
+        plan['at'] = int(rng.integers(0, 13))
+    elif phase == 'quiesce':
+        plan['accept_delay'] = int(rng.integers(16, 49))
+        plan['at'] = int(rng.integers(0, plan['accept_delay'] - 7))
+        if rng.random() < 0.5:
+            plan['denials'] = 1
+            case['qch']['retries'] = max(1, case['qch']['retries'])
+    elif phase == 'deny_wait':
+        plan['denials'] = 1
+        case['qch']['retries'] = max(1, case['qch']['retries'])
+        plan['at'] = int(rng.integers(0, case['qch']['retry_wait'] + 12))
+    else:
+        plan['at'] = int(rng.integers(-4, 3))
+
+
+def draw_diag_disturbance(rng, config, model, plan):
+    """Edge, interval or record of the disturbance in the diagnostic session, from its model outcome."""
+    natural = wm.K_ENTER + wm.slice_length(config)
+    last_interval = config.pats // wm.INTERVAL_PATS - 1
+    word = model['diag'][0]
+    kind = plan['kind']
+    if kind in ('diag_abort', 'diag_wake'):
+        # An abort after every interval was compared would leave NO_FAIL and INVALID both open,
+        # so a rerun that locates nothing is aborted before its last interval.
+        latest = natural + 8 if word & DIAG_VALID else interval_end(config, last_interval) - ABORT_AFTER - 3
+        plan['diag_at'] = int(rng.integers(3, max(4, latest)))
+    elif kind == 'diag_otp':
+        plan['diag_interval'] = int(rng.integers(0, last_interval + 1))
+        slice_index = (word >> 3) & 0x1F
+        plan['diag_word_addr'] = ((config.otp_base >> 2) + slice_index * wm.OTP_SET_WORDS + wm.OTP_INTERVAL_WORD
+                                  + 3 * plan['diag_interval'] + int(rng.integers(0, 3)))
+        plan['diag_hold'] = int(rng.random() < 0.5)
+        plan['diag_inject'] = int(rng.integers(0, 2))
+        plan['diag_count'] = config.otp_retries + 1
+    else:
+        plan['diag_at'] = -1 if rng.random() < 0.2 else int(rng.integers(0, natural + wm.K_EXIT_FIXED
+                                                                          + config.reset_hold + 4))
 
 
 def outcome(config, order, model, plan, a=None):
@@ -199,6 +302,15 @@ def outcome(config, order, model, plan, a=None):
         predict, x0, passed = 0, 0, 0
         err = wm.ERR_DENIED
         fault = int(plan['keyon']) << 1
+    if plan['kind'] == 'pready_hold':
+        # a held transfer is a final record error of its slice, taken at that slice's load
+        position = plan['position']
+        index = order[position]
+        x0 = wm.K_ENTER + position * wm.slice_length(config) if position else 0
+        predict = x0 + wm.K_EXIT_FIXED + reset_hold if position else 0
+        err = wm.ERR_OTP | index << 4
+        fault = int(plan['keyon']) << 1
+        passed = 0
     if a is not None and predict and a < natural:
         aborted = 1
         passed = 0
@@ -210,65 +322,181 @@ def outcome(config, order, model, plan, a=None):
         if model['last_edge'][index] < x0 and not model['match'][index]:
             first_fail = first_fail or model['last_edge'][index]
             fail_map |= 1 << index
-    if a is not None or plan['kind'] == 'deny':
+    if a is not None or plan['kind'] in ('deny', 'pready_hold'):
         fault = fault & 2 | int(fail_map != 0)
-    status = DONE | passed * PASS | int(fail_map != 0) * FAIL | aborted * ABORTED
+    status_mask = STATUS_MASK
+    if plan['kind'] == 'exit_timeout':
+        # PASS is set at E, before the exit times out, and the specification leaves open whether
+        # the timeout clears it, so it is not judged
+        err = err if err & 0xF else wm.ERR_QTIMEOUT
+        fault |= 2
+        status_mask &= ~PASS
+    status = (DONE | passed * PASS | int(fail_map != 0) * FAIL | aborted * ABORTED) & status_mask
     if plan['kind'] == 'wake_seen':
         status |= WAKE_SEEN
     irq = IRQ_DONE | (IRQ_ERR if err & 0xF else 0)
     diag_run = int(config.diag_enable and fail_map != 0)
-    return {'predict': predict, 'x0': x0, 'status': status, 'fail_map': fail_map, 'err': err, 'fault': fault,
-            'irq': irq, 'diag': model['diag'][0] if diag_run else 0, 'first_fail': first_fail}, diag_run
+    return {'predict': predict, 'x0': x0, 'status': status, 'status_mask': status_mask, 'fail_map': fail_map,
+            'err': err, 'fault': fault, 'irq': irq, 'first_fail': first_fail}, diag_run
+
+
+def early_outcome(predict):
+    """An abort that cancels the request (PREDICT 2) or ends the session before edge 0 (PREDICT 0)."""
+    return {'predict': predict, 'x0': 0, 'status': DONE | ABORTED, 'status_mask': STATUS_MASK, 'fail_map': 0,
+            'err': 0, 'fault': 0, 'irq': IRQ_DONE, 'first_fail': 0}
+
+
+def diag_outcome(config, model, plan, a=None):
+    """Registers at the end of the diagnostic session; a is an abort edge of that session."""
+    natural = wm.K_ENTER + wm.slice_length(config)
+    word = model['diag'][0]
+    slice_index = (word >> 3) & 0x1F
+    first_err = model['err'][0]
+    x0 = natural
+    aborted = a is not None and a < natural
+    if aborted:
+        x0 = min(a + 2, natural)
+    if plan['kind'] == 'diag_otp':
+        x0 = interval_end(config, plan['diag_interval'])
+    ended_early = aborted or plan['kind'] == 'diag_otp'
+    diag = word
+    if ended_early:
+        diag = slice_index << 3 | DIAG_INVALID
+        if word & DIAG_VALID and interval_end(config, (word >> 8) & 0x3F) < x0:
+            diag |= word & DIAG_LOCATED
+    err = first_err
+    if plan['kind'] == 'diag_otp' and not err & 0xF:
+        err = wm.ERR_OTP | slice_index << 4
+    status = DONE | FAIL | DIAG_SESSION | aborted * ABORTED
+    irq = IRQ_DONE | IRQ_DIAG | (IRQ_ERR if err & 0xF else 0)
+    return {'diag_predict': x0 + wm.K_EXIT_FIXED + config.reset_hold, 'diag_x0': x0, 'diag_status': status,
+            'diag_fault': model['fault_inf'][0] << 1 | 1, 'diag_irq': irq, 'diag_word': diag,
+            'diag_err': err, 'diag_valid': diag & DIAG_VALID}
+
+
+def expose_defect(case, op):
+    """Unmask the defect's capture group and chain, so that the diagnostic session is reached."""
+    group = wtn_diag_model.STUCK_GROUP if case['defect'] == 'stuck' else wtn_diag_model.SLOW_GROUP
+    case['capture']['group_mask'] &= ~(1 << group)
+    chain = wtn_diag_model.defect_cells(None, case['defect'])[0] // wm.MAX_CHAIN_LEN
+    for index, chains in case['extra_mask'].items():
+        case['extra_mask'][index] = [value for value in chains if value != chain]
+    return not wm.config_errors(config_of(case), op)
+
+
+def draw_lbist(rng, seed, outdir):
+    kind = KINDS[seed % len(KINDS)]
+    diag_kind = kind in DIAG_KINDS
+
+    # every other defect seed has diagnosis on, so that the rerun is reached
+    want_diag = kind == 'defect' and (seed // len(KINDS)) % 2 == 0 or diag_kind
+    for _ in range(DIAG_DRAWS if diag_kind else 1):
+        case, config, op = draw_config(rng, want_diag, DIAG_SHORT_CHAIN_PATTERNS if diag_kind else SHORT_CHAIN_PATTERNS)
+        order = wm.run_slices(config, op, case['slice'])
+        draw_masks(rng, case, order)
+        plan = draw_disturbance(rng, seed, case, config, op, order)
+        if diag_kind and not expose_defect(case, op):
+            continue
+        case['name'] = f'random_lbist_{seed}'
+        (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
+        errors = gen_case.generate(outdir / 'case.json', outdir)
+        if errors:
+            raise ValueError(f'drawn configuration refused: {errors}')
+        model = read_model(outdir / 'model.txt')
+        if not diag_kind or model['fail_map'][0]:
+            return case, config_of(case), op, order, plan, model
+    raise ValueError(f'no failing slice for the diagnostic session in {DIAG_DRAWS} draws')
 
 
 def generate(seed, outdir):
     rng = np.random.default_rng(seed)
     outdir = Path(outdir)
     outdir.mkdir(parents=True, exist_ok=True)
-    # every other defect seed has diagnosis on, so that the rerun is reached
-    case, config, op = draw_config(rng, KINDS[seed % len(KINDS)] == 'defect' and seed % 20 == 9)
-    order = wm.run_slices(config, op, case['slice'])
-    draw_masks(rng, case, order)
-    plan = draw_disturbance(rng, seed, case, config, op, order)
-    case['name'] = f'random_lbist_{seed}'
-    (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
-    errors = gen_case.generate(outdir / 'case.json', outdir)
-    if errors:
-        raise ValueError(f'drawn configuration refused: {errors}')
-    config = config_of(case)
-    model = read_model(outdir / 'model.txt')
+    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir)
+    if plan['kind'] in DIAG_KINDS:
+        draw_diag_disturbance(rng, config, model, plan)
 
     lines = [('op', 0, op), ('slice', 0, case['slice']), ('slices', 0, len(order)),
-             ('kind', 0, KINDS.index(plan['kind'])), ('at', 0, plan['at'])]
+             ('kind', 0, KINDS.index(plan['kind'])), ('at', 0, plan['at'] & 0xFFFF_FFFF),
+             ('phase', 0, plan.get('phase', 0))]
     lines.append(('irq_en', 0, int(rng.integers(0, 8))))
     wait = 0 if config.pready_timeout < 3 else int(rng.integers(0, min(5, config.pready_timeout - 1)))
     lines.append(('otp_wait', 0, wait))
-    lines += [('accept_delay', 0, int(rng.integers(1, 12))), ('exit_delay', 0, int(rng.integers(1, 12))),
+    accept_delay = int(rng.integers(1, 12))
+    lines += [('accept_delay', 0, plan.get('accept_delay', accept_delay)), ('exit_delay', 0, int(rng.integers(1, 12))),
               ('deny_release', 0, int(rng.integers(1, 12))), ('denials', 0, plan.get('denials', 0))]
-    for key in ('defect', 'inject_word', 'inject_kind', 'inject_count', 'locked_addr', 'locked_data'):
+    for key in ('defect', 'inject_word', 'inject_kind', 'inject_count', 'locked_addr', 'locked_data', 'hold_word'):
         lines.append((key, 0, plan.get(key, 0)))
 
     if plan['kind'] in ('abort', 'wake_abort'):
         edges = range(max(2, plan['at'] - ABORT_BEFORE), plan['at'] + ABORT_AFTER + 1)
+    elif plan['kind'] == 'early_abort':
+        edges = range(0, ABORT_AFTER + 3)
     else:
         edges = [None]
     diag_any = 0
     for a in edges:
-        result, diag_run = outcome(config, order, model, plan, a)
+        if plan['kind'] == 'early_abort' and a < 2:
+            result, diag_run = early_outcome(2), 0
+        else:
+            result, diag_run = outcome(config, order, model, plan, a)
         diag_any |= diag_run
         for key, value in result.items():
             lines.append((key, 0 if a is None else a, value))
+    if plan['kind'] == 'early_abort':
+        lines += [(key, UNOWNED, value) for key, value in early_outcome(0).items()]
+    if plan['kind'] == 'exit_timeout':
+        lines += [('exit_quiet', 0, config.qtimeout - EXIT_QUIET), ('exit_late', 0, config.qtimeout + EXIT_LATE),
+                  ('exit_release', 0, plan['exit_release']), ('quiet_err', 0, model['err'][0]),
+                  ('quiet_fault', 0, model['fault_det'][0] | model['fault_inf'][0] << 1)]
+
     lines.append(('diag_run', 0, diag_any))
     if diag_any:
-        first = model['fault_inf'][0] << 1
-        lines += [('diag_predict', 0, model['diag_predict'][0]),
-                  ('diag_x0', 0, model['diag_predict'][0] - wm.K_EXIT_FIXED - config.reset_hold),
-                  ('diag_status', 0, DONE | FAIL | DIAG_SESSION),
-                  ('diag_fault', 0, first | 1),
-                  ('diag_irq', 0, IRQ_DONE | IRQ_DIAG | (IRQ_ERR if model['err'][0] & 0xF else 0))]
+        if plan['kind'] in ('diag_abort', 'diag_wake'):
+            diag_edges = range(max(2, plan['diag_at'] - ABORT_BEFORE), plan['diag_at'] + ABORT_AFTER + 1)
+        else:
+            diag_edges = [None]
+        for a in diag_edges:
+            for key, value in diag_outcome(config, model, plan, a).items():
+                lines.append((key, 0 if a is None else a, value))
+        lines.append(('diag_predict_start', 0, model['diag_predict'][0]))
+        for key in ('diag_at', 'diag_interval', 'diag_word_addr', 'diag_inject', 'diag_count', 'diag_hold'):
+            lines.append((key, 0, plan.get(key, 0) & 0xFFFF_FFFF))
     lines += [('reset_bypass', 0, RESET_BYPASS), ('reset_iso', 0, RESET_ISO),
               ('reset_rst', 0, RESET_ISO + RESET_HOLD_DEFAULT)]
     (outdir / 'random.txt').write_text(''.join(f'{key} {index:x} {value:x}\n' for key, index, value in lines))
+
+
+def draw_ate_disturbance(rng, seed, case, lines):
+    """End cause, its phase and stream line, and the clock around it."""
+    kind = ATE_KINDS[seed % len(ATE_KINDS)]
+    chain_len, warmup, k, patterns = case['chain_len'], case['warmup'], case['k'], case['patterns']
+    period = am.MASK_LOAD_CYCLES + warmup + chain_len + k
+    final_shift = 1 + patterns * period + am.MASK_LOAD_CYCLES + warmup + chain_len - 1
+    phases = [phase for phase in ATE_PHASES if phase != 'warmup' or warmup > 0]
+    phase = pick(rng, phases)
+
+    # A cause that the system domain takes after the final unload has started changes nothing, so
+    # every cause comes well before the last shift of the final period.
+    line = 0
+    while phase != 'start_wait':
+        first = 1 + int(rng.integers(0, patterns)) * period
+        if phase == 'mask':
+            line = first + int(rng.integers(0, am.MASK_LOAD_CYCLES))
+        elif phase == 'warmup':
+            line = first + am.MASK_LOAD_CYCLES + int(rng.integers(0, warmup))
+        elif phase == 'shift':
+            line = first + am.MASK_LOAD_CYCLES + warmup + int(rng.integers(0, chain_len))
+        else:
+            line = first + am.MASK_LOAD_CYCLES + warmup + chain_len + int(rng.integers(0, k))
+        if line + ATE_END_MARGIN <= final_shift:
+            break
+    if line >= lines:
+        raise ValueError(f'end cause at line {line} beyond the {lines} lines of the stream')
+    clock = pick(rng, ATE_CLOCKS)
+    return {'kind': ATE_KINDS.index(kind), 'phase': ATE_PHASES.index(phase), 'line': line,
+            'wait': int(rng.integers(0, 60)), 'clock': ATE_CLOCKS.index(clock), 'stop_after': int(rng.integers(0, 21)),
+            'width': int(rng.integers(12, 25)), 'exact': int(kind in ('abort', 'wake_abort'))}
 
 
 def generate_ate(seed, outdir):
@@ -311,6 +539,23 @@ def generate_ate(seed, outdir):
     lines = len((outdir / 'ate_stream.txt').read_text().splitlines())
     extra = [('tst_half', int(rng.integers(TST_HALF_MIN, TST_HALF_MAX + 1))),
              ('stop', int(rng.integers(1, lines - 1)))]
+    plan = draw_ate_disturbance(rng, seed, case, lines)
+    extra += list(plan.items())
+
+    # Every end but the system reset goes through the abort path and is judged when the session has
+    # ended, and RUNNING keeps the start code seen before the cause. A tester reset clears the
+    # framer's flag at once, so one within RUNNING_RACE lines of the start code may come before
+    # the flag has reached COMP_STATUS, and RUNNING is not judged then. A system reset returns
+    # every register to its reset value.
+    kind = ATE_KINDS[plan['kind']]
+    running = ATE_PHASES[plan['phase']] != 'start_wait'
+    comp_mask = 0xFFFF
+    if kind == 'tst_reset' and running and plan['line'] <= RUNNING_RACE:
+        comp_mask &= ~CS_RUNNING
+    extra += [('status', DONE | ABORTED | ATE), ('k_min', low),
+              ('comp_status', (CS_ENDED | running * CS_RUNNING | low << 8) & comp_mask),
+              ('comp_status_mask', comp_mask), ('reset_comp_status', am.k_min(wm.Capture()) << 8),
+              ('reset_bypass', RESET_BYPASS), ('reset_iso', RESET_ISO), ('reset_rst', RESET_ISO + RESET_HOLD_DEFAULT)]
     (outdir / 'random_ate.txt').write_text(''.join(f'{key} 0 {value:x}\n' for key, value in extra))
 
 

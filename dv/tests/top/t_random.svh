@@ -9,13 +9,44 @@
   localparam int unsigned RANDOM_RESET = 7;
   localparam int unsigned RANDOM_LOCKED = 8;
   localparam int unsigned RANDOM_DEFECT = 9;
+  localparam int unsigned RANDOM_EARLY_ABORT = 10;
+  localparam int unsigned RANDOM_PREADY_HOLD = 11;
+  localparam int unsigned RANDOM_EXIT_TIMEOUT = 12;
+  localparam int unsigned RANDOM_DIAG_ABORT = 13;
+  localparam int unsigned RANDOM_DIAG_WAKE = 14;
+  localparam int unsigned RANDOM_DIAG_OTP = 15;
+  localparam int unsigned RANDOM_DIAG_RESET = 16;
+
+  // where an early abort is placed, and the outcome row of one taken before any accept
+  localparam int unsigned EARLY_FETCH = 0;
+  localparam int unsigned EARLY_QUIESCE = 1;
+  localparam int unsigned EARLY_DENY_WAIT = 2;
+  localparam int unsigned EARLY_ACCEPT = 3;
+  localparam longint RANDOM_UNOWNED = 'h10000;
+
+  // ATE end causes, and clk_tst around them
+  localparam int unsigned ATE_CLOCK_STOP = 0;
+  localparam int unsigned ATE_ABORT = 1;
+  localparam int unsigned ATE_STOP = 2;
+  localparam int unsigned ATE_WAKE = 3;
+  localparam int unsigned ATE_TST_RESET = 4;
+  localparam int unsigned ATE_JTAG_RESET = 5;
+  localparam int unsigned ATE_SYS_RESET = 6;
+  localparam int unsigned RANDOM_CLOCK_RUNNING = 0;
+  localparam int unsigned RANDOM_CLOCK_PARKED = 1;
+  localparam int unsigned RANDOM_CLOCK_STOPPING = 2;
 
   localparam logic [31:0] RANDOM_STATUS_MASK = (1 << ST_DONE) | (1 << ST_PASS) | (1 << ST_FAIL) | (1 << ST_ABORTED)
       | (1 << ST_WAKE_SEEN);
   localparam logic [31:0] RANDOM_RESET_CFG_SESSION = 32'h9604_0010;
   localparam logic [31:0] RANDOM_RESET_CFG_QCH = 32'h0010_1003;
+  localparam logic [31:0] RANDOM_RESET_CFG_CAPTURE = 32'h0000_2222;
   localparam int unsigned RANDOM_RESET_STATUS = 32'h0000_0040;
   localparam int unsigned RANDOM_SETTLE = 20000;
+  localparam int unsigned RANDOM_QUIET = 1000;
+
+  string ate_end_names[7] = '{"clock stop", "ABORT", "STOP", "QACTIVE", "tester reset", "JTAG reset", "system reset"};
+  string random_clock_names[3] = '{"clk_tst running", "clk_tst parked before", "clk_tst stopping after"};
 
   // random.txt of the case, by "<key> <index>"
   logic [63:0] random_table[string];
@@ -134,6 +165,10 @@
     random_defect(kind, 0);
   endtask
 
+  function automatic bit random_diag_kind(int unsigned kind);
+    return kind >= RANDOM_DIAG_ABORT && kind <= RANDOM_DIAG_RESET;
+  endfunction
+
   task automatic random_check_registers(input longint a, input bit diag_run, input string what);
     logic [31:0] value;
     reg_read(A_FAIL_MAP, value);
@@ -148,8 +183,90 @@
     reg_read(A_DIAG, value);
     check_eq(value, 0, {what, ": DIAG before any diagnostic session"});
     reg_read(A_STATUS, value);
-    check_eq(value & RANDOM_STATUS_MASK, random_value("status", a), {what, ": STATUS flags"});
+    check_eq(value & random_value("status_mask", a), random_value("status", a), {what, ": STATUS flags"});
     check_eq(value[ST_DIAG_PENDING], diag_run, {what, ": STATUS.DIAG_PENDING"});
+  endtask
+
+  // An ABORT before edge 3: in the fetch, the quiesce, the denial wait or around the accept, as
+  // planned. Where it lands is judged from the device afterwards.
+  task automatic random_early_abort(input longint at, input int unsigned requests, input string what,
+                                    output longint unsigned done_edge);
+    logic error;
+    logic [31:0] value;
+    longint unsigned start;
+    longint unsigned edge0;
+    start = u_mon.edge_count;
+    case (random_value("phase"))
+      EARLY_FETCH: repeat (at) @(posedge clk_sys);
+      EARLY_DENY_WAIT: begin
+        while (u_qdev.denied == 0 && u_mon.edge_count - start < 5000) @(posedge clk_sys);
+        check(u_qdev.denied != 0, {what, ": denial reached"});
+        repeat (at) @(posedge clk_sys);
+      end
+      EARLY_QUIESCE, EARLY_ACCEPT: begin
+        while (u_qdev.requests == requests && u_mon.edge_count - start < 5000) @(posedge clk_sys);
+        check(u_qdev.requests != requests, {what, ": request reached"});
+        if (random_value("phase") == EARLY_QUIESCE) begin
+          repeat (at) @(posedge clk_sys);
+        end else begin
+          edge0 = u_qdev.request_edge + u_qdev.accept_delay + 1;
+          wait_edge(edge0 + at - 3);
+        end
+      end
+      default: fail($sformatf("%s: no early abort placement %0d", what, random_value("phase")));
+    endcase
+    u_apb.transfer(1'b1, A_CMD, cmd_word(OP_ABORT, 0), 4'hF, -2, value, error);
+    check(!error, {what, ": ABORT refused"});
+    done_edge = u_apb.done_edge;
+  endtask
+
+  // ERR quiet until CFG_QTIMEOUT has passed since E, then QTIMEOUT with the session held in release
+  task automatic random_exit_timeout(input string what);
+    logic [31:0] value;
+    longint unsigned end_edge;
+    end_edge = u_mon.edge_end;
+    if (u_mon.edge_count + 2 >= end_edge + random_value("exit_quiet")) begin
+      fail($sformatf("%s: E + %0d passed before ERR could be read", what, random_value("exit_quiet")));
+    end else begin
+      wait_edge(end_edge + random_value("exit_quiet"));
+      reg_read(A_ERR, value);
+      check_eq(value[3:0], random_value("quiet_err") & 15, {what, ": ERR.CODE before the exit timeout"});
+      check_eq(fault_inf, random_value("quiet_fault") >> 1, {what, ": fault_inf before the exit timeout"});
+    end
+    wait_edge(end_edge + random_value("exit_late"));
+    reg_read(A_ERR, value);
+    check_eq(value[3:0], random_value("err") & 15, {what, ": ERR.CODE after the exit timeout"});
+    expect_fault(2'(random_value("fault")), {what, ", exit timeout"});
+    reg_read(A_IRQ_STATUS, value);
+    check_eq(value[2:0], random_value("irq"), {what, ": IRQ_STATUS after the exit timeout"});
+    reg_read(A_STATUS, value);
+    check(value[ST_BUSY], {what, ": STATUS.BUSY until qaccept_n rises"});
+    check_eq(value[11:8], PHASE_RELEASE, {what, ": STATUS.PHASE after the exit timeout"});
+    wait_edge(end_edge + random_value("exit_release"));
+  endtask
+
+  // OTP_OPEN and READY while a held transfer stays open, a refused RUN, and both after its release
+  task automatic random_open_transfer(input int unsigned holds, input string what);
+    logic error;
+    logic [31:0] value;
+    logic [31:0] err_before;
+    longint unsigned done_edge;
+    check(u_otp.holds_seen != holds, {what, ": held transfer reached"});
+    reg_read(A_STATUS, value);
+    check(value[ST_OTP_OPEN] && !value[ST_READY], $sformatf("%s: STATUS 0x%08h, expected OTP_OPEN without READY",
+                                                           what, value));
+    reg_read(A_ERR, err_before);
+    command(random_value("op"), random_value("slice"), error, done_edge);
+    check(error, {what, ": RUN refused while the transfer is open"});
+    reg_read(A_ERR, value);
+    check_eq(value, err_before, {what, ": the refused RUN leaves ERR"});
+    reg_read(A_STATUS, value);
+    check(value[ST_OTP_OPEN] && !value[ST_BUSY], {what, ": the refused RUN starts nothing"});
+    u_otp.hold_release = 1;
+    repeat (8) @(posedge clk_sys);
+    reg_read(A_STATUS, value);
+    check(!value[ST_OTP_OPEN] && value[ST_READY], $sformatf("%s: STATUS 0x%08h after the release, expected READY",
+                                                           what, value));
   endtask
 
   // one session of the case with its disturbance, up to its release
@@ -157,8 +274,10 @@
     logic error;
     logic [31:0] value;
     longint unsigned done_edge;
+    longint unsigned abort_done;
     longint unsigned edge0;
     longint a;
+    longint at;
     longint x0;
     longint predict_value;
     longint natural;
@@ -166,63 +285,100 @@
     longint det_edge;
     longint e_last;
     int unsigned prior;
+    int unsigned requests;
+    int unsigned holds;
     int unsigned slices;
     bit diag_run;
     logic [11:0] addr;
     slices = random_value("slices");
     natural = K_ENTER + slices * longint'(slice_length(cfg));
+    at = longint'(int'(random_value("at")));
     a = 0;
+    abort_done = 0;
     u_qdev.hold_exit = 1;
     u_mon.arm();
     prior = u_qdev.accepted;
+    requests = u_qdev.requests;
+    holds = u_otp.holds_seen;
     command(random_value("op"), random_value("slice"), error, done_edge);
     check(!error, {what, ": command refused"});
-    reg_read(A_PREDICT, value);
-    if (!model_predict.exists(slices)) fail($sformatf("%s: case has no predict for %0d slices", what, slices));
-    else check_eq(value, model_predict[slices], {what, ": PREDICT at the command vs model"});
+
+    // an ABORT in the fetch follows the command at once
+    if (!(kind == RANDOM_EARLY_ABORT && random_value("phase") == EARLY_FETCH)) begin
+      reg_read(A_PREDICT, value);
+      if (!model_predict.exists(slices)) fail($sformatf("%s: case has no predict for %0d slices", what, slices));
+      else check_eq(value, model_predict[slices], {what, ": PREDICT at the command vs model"});
+    end
 
     case (kind)
       RANDOM_ABORT: begin
         random_accept(edge0, prior, 100000);
-        wait_edge(edge0 + random_value("at") - 3);
+        wait_edge(edge0 + at - 3);
         u_apb.transfer(1'b1, A_CMD, cmd_word(OP_ABORT, 0), 4'hF, -2, value, error);
         check(!error, {what, ": ABORT refused"});
         a = longint'(u_apb.done_edge) - longint'(edge0);
       end
       RANDOM_WAKE_ABORT, RANDOM_WAKE_SEEN: begin
         random_accept(edge0, prior, 100000);
-        wait_edge(edge0 + random_value("at") - 1);
+        wait_edge(edge0 + at - 1);
         u_qdev.set_active(1'b1);
       end
       RANDOM_LOCKED: begin
         random_accept(edge0, prior, 100000);
-        wait_edge(edge0 + random_value("at"));
+        wait_edge(edge0 + at);
         u_apb.write(12'(random_value("locked_addr")), random_value("locked_data"), error);
         check(error, $sformatf("%s: write of 0x%03h while BUSY refused", what, random_value("locked_addr")));
       end
-      RANDOM_DEFECT: begin
+      RANDOM_DEFECT, RANDOM_DIAG_ABORT, RANDOM_DIAG_WAKE, RANDOM_DIAG_OTP, RANDOM_DIAG_RESET: begin
         random_accept(edge0, prior, 100000);
         random_defect_window(random_value("defect"), edge0, random_value("x0"));
       end
+      RANDOM_EARLY_ABORT: random_early_abort(at, requests, what, abort_done);
       default: ;
     endcase
     random_wait_end(natural + cfg.reset_hold + RANDOM_SETTLE, what);
 
+    if (kind == RANDOM_EARLY_ABORT) begin
+      if (u_qdev.accepted != prior) begin
+        a = longint'(abort_done) - longint'(u_qdev.accept_edge + 1);
+        $display("%s: ABORT completed at edge %0d of the accepted request", what, a);
+        if (a < 0) a = 0;
+      end else begin
+        $display("%s: ABORT before any accept, %0d requests", what, u_qdev.requests - requests);
+        a = RANDOM_UNOWNED;
+      end
+      if (u_qdev.requests != requests)
+        check(u_qdev.request_edge <= abort_done + 1, {what, ": no request after the ABORT completed"});
+      if (!random_has("predict", a)) begin
+        fail($sformatf("%s: abort edge %0d beyond the model's rows", what, a));
+        a = RANDOM_UNOWNED;
+      end
+    end
+    if (kind == RANDOM_EXIT_TIMEOUT) random_exit_timeout(what);
     if (kind == RANDOM_WAKE_ABORT) begin
       a = longint'(u_mon.active_edge) - longint'(u_mon.edge0) + 1;
       if (a < 2) a = 2;
     end
     if (kind == RANDOM_ABORT || kind == RANDOM_WAKE_ABORT) begin
-      $display("%s: abort at edge %0d, planned %0d", what, a, random_value("at"));
+      $display("%s: abort at edge %0d, planned %0d", what, a, at);
       if (!random_has("predict", a)) begin
-        fail($sformatf("%s: abort edge %0d outside the model's window around %0d", what, a, random_value("at")));
-        a = random_value("at");
+        fail($sformatf("%s: abort edge %0d outside the model's window around %0d", what, a, at));
+        a = at;
       end
     end
     predict_value = random_value("predict", a);
     x0 = random_value("x0", a);
     diag_run = random_value("diag_run") && random_value("fail_map", a) != 0;
-    if (predict_value != 0) begin
+    if (kind == RANDOM_EARLY_ABORT && predict_value == 2) begin
+      repeat (4) @(posedge clk_sys);
+      check_cycles(2, what);
+      check(u_mon.find(u_mon.T_ISO, 1'b1, u_mon.trace_start) < 0 && u_mon.find(
+            u_mon.T_TEST, 1'b1, u_mon.trace_start) < 0 && u_mon.find(u_mon.T_RST, 1'b0, u_mon.trace_start) < 0, {
+            what, ": domain outputs unchanged by the cancelled request"});
+      reg_read(A_STATUS, value);
+      check(value[ST_BUSY], {what, ": STATUS.BUSY in the held release"});
+      check_eq(value[11:8], PHASE_RELEASE, {what, ": STATUS.PHASE in the held release"});
+    end else if (predict_value != 0) begin
       repeat (4) @(posedge clk_sys);
       check_cycles(predict_value, what);
       u_mon.verify_timeline(cfg, slices, x0, what);
@@ -235,7 +391,7 @@
         $display("%s: fault_det at e_last + %0d", what, det_edge - e_last);
         check(det_edge > e_last && det_edge <= e_last + FAULT_LIMIT, {what, ": fault_det within 8 cycles"});
       end
-      if ((kind == RANDOM_ABORT || kind == RANDOM_WAKE_ABORT) && a + 2 < natural) begin
+      if ((kind == RANDOM_ABORT || kind == RANDOM_WAKE_ABORT || kind == RANDOM_EARLY_ABORT) && a + 2 < natural) begin
         iso_edge = u_mon.find(u_mon.T_ISO, 1'b0, u_mon.edge0 + 3) - longint'(u_mon.edge0);
         $display("%s: isolation released %0d cycles after the abort", what, iso_edge - a);
         check(iso_edge - a <= ABORT_LIMIT, {what, ": isolation released within the specification's 24 cycles"});
@@ -254,7 +410,7 @@
     random_check_registers(a, diag_run, what);
 
     // the last slice's signature stays in the MISR when every slice ran
-    if (predict_value != 0 && x0 == natural && (random_value("status", a) & (1 << ST_ABORTED)) == 0) begin
+    if (predict_value > 2 && x0 == natural && (random_value("status", a) & (1 << ST_ABORTED)) == 0) begin
       logic [63:0] misr;
       int unsigned last;
       last = random_value("op") == OP_RUN && cfg.mode == 1 ? slices - 1 : random_value("slice");
@@ -276,79 +432,17 @@
       u_qdev.hold_exit = 0;
       wait_idle(RANDOM_SETTLE);
       u_mon.disarm();
-      expect_status(RANDOM_STATUS_MASK | (1 << ST_BUSY) | (1 << ST_DIAG_PENDING), random_value("status", a), what);
+      expect_status(random_value("status_mask", a) | (1 << ST_BUSY) | (1 << ST_DIAG_PENDING), random_value(
+                    "status", a), what);
+      if (kind == RANDOM_PREADY_HOLD) random_open_transfer(holds, what);
     end
   endtask
 
-  // the rerun of the first failing slice after the release
-  task automatic random_diag_session(input session_cfg_t cfg, input int unsigned kind, input string what);
+  // the registers after a system reset that has just ended at edge r
+  task automatic random_reset_values(input longint r, input string what);
     logic [31:0] value;
-    longint unsigned edge0;
-    longint unsigned start;
-    longint unsigned limit;
-    int unsigned prior;
-    string name;
-    name  = {what, ", diagnostic session"};
-    prior = u_qdev.accepted;
-    u_mon.arm();
-    u_qdev.hold_exit = 0;
-    random_accept(edge0, prior, RANDOM_SETTLE);
-    if (kind == RANDOM_DEFECT) begin
-      wait_edge(edge0 + 3);
-      random_defect(random_value("defect"), 1);
-    end
-    reg_read(A_STATUS, value);
-    check(value[ST_BUSY] && value[ST_DIAG_PENDING] && value[ST_DIAG_SESSION], $sformatf(
-          "%s: STATUS 0x%08h, expected BUSY, DIAG_PENDING, DIAG_SESSION", name, value));
-    reg_read(A_PREDICT, value);
-    check_eq(value, random_value("diag_predict"), {name, ": PREDICT vs model"});
-    if (kind == RANDOM_DEFECT) begin
-      wait_edge(edge0 + random_value("diag_x0"));
-      random_defect(random_value("defect"), 0);
-    end
-    limit = random_value("diag_predict") + RANDOM_SETTLE;
-    start = u_mon.edge_count;
-    do begin
-      reg_read(A_STATUS, value);
-    end while ((value[ST_BUSY] || value[ST_DIAG_PENDING]) && u_mon.edge_count - start < limit);
-    u_mon.disarm();
-    check(!value[ST_BUSY] && !value[ST_DIAG_PENDING], $sformatf("%s: STATUS 0x%08h after the release", name, value));
-    check_eq(value & (RANDOM_STATUS_MASK | (1 << ST_DIAG_SESSION)), random_value("diag_status"), {name, ": STATUS"});
-    check_cycles(random_value("diag_predict"), name);
-    u_mon.verify_timeline(cfg, 1, random_value("diag_x0"), name);
-    reg_read(A_DIAG, value);
-    $display("%s: DIAG 0x%08h, model 0x%08h", name, value, model_diag);
-    check_eq(value, random_value("diag", 0), {name, ": DIAG vs model"});
-    reg_read(A_IRQ_STATUS, value);
-    check_eq(value[2:0], random_value("diag_irq"), {name, ": IRQ_STATUS"});
-    check_eq(irq, |(value[2:0] & random_value("irq_en")), {name, ": irq"});
-    expect_fault(2'(random_value("diag_fault")), name);
-    check_buffer(DIAG_ROWS, cfg.chain_len, name);
-  endtask
-
-  // system reset at the planned edge: reset values and the release edges after it
-  task automatic random_reset(input session_cfg_t cfg, input string what);
-    logic error;
-    logic [31:0] value;
-    longint unsigned done_edge;
-    longint unsigned edge0;
-    longint r;
-    int unsigned prior;
     logic [11:0] cleared[7];
     cleared = '{A_PREDICT, A_CYCLES, A_FAIL_MAP, A_ERR, A_FAULT, A_IRQ_STATUS, A_DIAG};
-    u_qdev.hold_exit = 1;
-    u_mon.arm();
-    prior = u_qdev.accepted;
-    command(random_value("op"), random_value("slice"), error, done_edge);
-    check(!error, {what, ": command refused"});
-    random_accept(edge0, prior, 100000);
-    wait_edge(edge0 + random_value("at"));
-    $display("%s: system reset at edge %0d of the session", what, random_value("at"));
-    system_reset(5);
-    u_qdev.hold_exit = 0;
-    r = longint'(u_mon.edge_count) + 1;
-    wait_ready(400);
-    u_mon.disarm();
     check_eq(u_mon.find(u_mon.T_BYPASS, 1'b0, r - 1) - r, random_value("reset_bypass"), {what, ": bypass off"});
     check_eq(u_mon.find(u_mon.T_TEST, 1'b0, r - 1) - r, random_value("reset_bypass"), {what, ": test mode off"});
     check_eq(u_mon.find(u_mon.T_ISO, 1'b0, r - 1) - r, random_value("reset_iso"), {what, ": isolation off"});
@@ -365,6 +459,195 @@
       check_eq(value, 0, $sformatf("%s: register 0x%03h after the reset", what, cleared[n]));
     end
     expect_fault(2'b00, what);
+  endtask
+
+  // system reset now, then its release edges and registers
+  task automatic random_reset_now(input string what);
+    longint r;
+    system_reset(5);
+    u_qdev.hold_exit = 0;
+    r = longint'(u_mon.edge_count) + 1;
+    wait_ready(400);
+    u_mon.disarm();
+    random_reset_values(r, what);
+  endtask
+
+  // system reset at the planned edge: reset values and the release edges after it
+  task automatic random_reset(input session_cfg_t cfg, input string what);
+    logic error;
+    longint unsigned done_edge;
+    longint unsigned edge0;
+    int unsigned prior;
+    u_qdev.hold_exit = 1;
+    u_mon.arm();
+    prior = u_qdev.accepted;
+    command(random_value("op"), random_value("slice"), error, done_edge);
+    check(!error, {what, ": command refused"});
+    random_accept(edge0, prior, 100000);
+    wait_edge(edge0 + random_value("at"));
+    $display("%s: system reset at edge %0d of the session", what, random_value("at"));
+    random_reset_now(what);
+  endtask
+
+  // A diagnostic session dropped by a system reset: no quiesce and no OTP read follow, and the
+  // buffer reads its reset value.
+  task automatic random_diag_dropped(input string what);
+    int unsigned requests;
+    int unsigned transfers;
+    requests  = u_qdev.requests;
+    transfers = u_otp.transfers;
+    repeat (RANDOM_QUIET) @(posedge clk_sys);
+    check_eq(u_qdev.requests, requests, {what, ": no quiesce after the reset"});
+    check_eq(u_otp.transfers, transfers, {what, ": no OTP read after the reset"});
+    model_diag = '0;
+    model_diag_row.delete();
+    check_buffer(DIAG_ROWS, DIAG_ROWS, {what, ": buffer after the reset"});
+  endtask
+
+  // the rerun of the first failing slice after the release, with the diagnostic disturbance
+  task automatic random_diag_session(input session_cfg_t cfg, input int unsigned kind, input string what);
+    logic error;
+    logic [31:0] value;
+    longint unsigned edge0;
+    longint unsigned start;
+    longint unsigned limit;
+    longint a;
+    longint at;
+    longint x0;
+    longint natural;
+    longint iso_edge;
+    int unsigned prior;
+    int unsigned holds;
+    int unsigned attempts;
+    int unsigned word;
+    string name;
+    name = {what, ", diagnostic session"};
+    natural = K_ENTER + longint'(slice_length(cfg));
+    at = longint'(int'(random_value("diag_at")));
+    a = 0;
+    prior = u_qdev.accepted;
+    holds = u_otp.holds_seen;
+    word = random_value("diag_word_addr");
+    attempts = u_otp.attempts_of(word);
+    if (kind == RANDOM_DIAG_OTP) begin
+      if (random_value("diag_hold")) begin
+        u_otp.inject(word, attempts + 1, u_otp.INJECT_HOLD, 0);
+      end else begin
+        for (int unsigned n = 1; n <= random_value("diag_count"); n++)
+        u_otp.inject(word, attempts + n, random_value("diag_inject") == 0 ? u_otp.INJECT_SLVERR : u_otp.INJECT_CORRUPT);
+      end
+      if (random_value("diag_hold")) $display("%s: OTP word 0x%0h of interval record %0d held", name, word,
+                                              random_value("diag_interval"));
+      else $display("%s: OTP word 0x%0h of interval record %0d bad on every attempt", name, word,
+                    random_value("diag_interval"));
+    end
+    if (kind == RANDOM_DIAG_RESET && at < 0) begin
+      $display("%s: system reset with the rerun scheduled", name);
+      u_mon.arm();
+      random_reset_now({name, ", reset while scheduled"});
+      random_diag_dropped({name, ", reset while scheduled"});
+      return;
+    end
+
+    u_mon.arm();
+    u_qdev.hold_exit = 0;
+    random_accept(edge0, prior, RANDOM_SETTLE);
+    if (random_value("defect") != 0) begin
+      fork
+        begin
+          wait_edge(edge0 + 3);
+          random_defect(random_value("defect"), 1);
+          wait_edge(edge0 + natural);
+          random_defect(random_value("defect"), 0);
+        end
+      join_none
+    end
+    reg_read(A_STATUS, value);
+    check(value[ST_BUSY] && value[ST_DIAG_PENDING] && value[ST_DIAG_SESSION], $sformatf(
+          "%s: STATUS 0x%08h, expected BUSY, DIAG_PENDING, DIAG_SESSION", name, value));
+    reg_read(A_PREDICT, value);
+    check_eq(value, random_value("diag_predict_start"), {name, ": PREDICT vs model"});
+
+    case (kind)
+      RANDOM_DIAG_ABORT: begin
+        wait_edge(edge0 + at - 3);
+        u_apb.transfer(1'b1, A_CMD, cmd_word(OP_ABORT, 0), 4'hF, -2, value, error);
+        check(!error, {name, ": ABORT refused"});
+        a = longint'(u_apb.done_edge) - longint'(edge0);
+      end
+      RANDOM_DIAG_WAKE: begin
+        wait_edge(edge0 + at - 1);
+        u_qdev.set_active(1'b1);
+        start = u_mon.edge_count;
+        while (!u_mon.seen_active && u_mon.edge_count - start < 100) @(posedge clk_sys);
+        check(u_mon.seen_active, {name, ": QACTIVE sampled"});
+        a = longint'(u_mon.active_edge) - longint'(edge0) + 1;
+        if (a < 2) a = 2;
+      end
+      RANDOM_DIAG_RESET: begin
+        wait_edge(edge0 + at);
+        disable fork;
+        random_defect(random_value("defect"), 0);
+        $display("%s: system reset at edge %0d", name, at);
+        random_reset_now({name, ", reset"});
+        random_diag_dropped({name, ", reset"});
+        return;
+      end
+      default: ;
+    endcase
+    if (kind == RANDOM_DIAG_ABORT || kind == RANDOM_DIAG_WAKE) begin
+      $display("%s: abort at edge %0d, planned %0d", name, a, at);
+      if (!random_has("diag_predict", a)) begin
+        fail($sformatf("%s: abort edge %0d outside the model's window around %0d", name, a, at));
+        a = at;
+      end
+    end
+    x0 = random_value("diag_x0", a);
+    if (x0 < natural) begin
+      wait_edge(edge0 + x0);
+      random_defect(random_value("defect"), 0);
+    end
+
+    limit = random_value("diag_predict_start") + RANDOM_SETTLE;
+    start = u_mon.edge_count;
+    do begin
+      reg_read(A_STATUS, value);
+    end while ((value[ST_BUSY] || value[ST_DIAG_PENDING]) && u_mon.edge_count - start < limit);
+    u_mon.disarm();
+    wait fork;
+    if (kind == RANDOM_DIAG_WAKE) u_qdev.set_active(1'b0);
+    check(!value[ST_BUSY] && !value[ST_DIAG_PENDING], $sformatf("%s: STATUS 0x%08h after the release", name, value));
+    check_eq(value & (RANDOM_STATUS_MASK | (1 << ST_DIAG_SESSION)), random_value("diag_status", a), {
+             name, ": STATUS"});
+    check_cycles(random_value("diag_predict", a), name);
+    u_mon.verify_timeline(cfg, 1, x0, name);
+    if ((kind == RANDOM_DIAG_ABORT || kind == RANDOM_DIAG_WAKE) && a + 2 < natural) begin
+      iso_edge = u_mon.find(u_mon.T_ISO, 1'b0, u_mon.edge0 + 3) - longint'(u_mon.edge0);
+      $display("%s: isolation released %0d cycles after the abort", name, iso_edge - a);
+      check(iso_edge - a <= ABORT_LIMIT, {name, ": isolation released within the specification's 24 cycles"});
+    end
+    reg_read(A_DIAG, value);
+    $display("%s: DIAG 0x%08h, expected 0x%08h, undisturbed model 0x%08h", name, value, random_value("diag_word", a),
+             model_diag);
+    check_eq(value, random_value("diag_word", a), {name, ": DIAG vs model"});
+    reg_read(A_ERR, value);
+    check_eq(value[3:0], random_value("diag_err", a) & 15, {name, ": ERR.CODE"});
+    if (value[3:0] == ERR_OTP) check_eq(value[8:4], random_value("diag_err", a) >> 4, {name, ": ERR.SLICE"});
+    reg_read(A_IRQ_STATUS, value);
+    check_eq(value[2:0], random_value("diag_irq", a), {name, ": IRQ_STATUS"});
+    check_eq(irq, |(value[2:0] & random_value("irq_en")), {name, ": irq"});
+    expect_fault(2'(random_value("diag_fault", a)), name);
+    if (kind == RANDOM_DIAG_OTP && random_value("diag_hold")) begin
+      random_open_transfer(holds, name);
+    end else if (kind == RANDOM_DIAG_OTP) begin
+      check_eq(u_otp.attempts_of(word) - attempts, random_value("diag_count"), {
+               name, ": bad record read RETRIES + 1 times"});
+    end
+
+    // without VALID the buffer reads 0
+    model_diag = random_value("diag_word", a);
+    if (!random_value("diag_valid", a)) model_diag_row.delete();
+    check_buffer(DIAG_ROWS, cfg.chain_len, name);
   endtask
 
   task automatic t_random_lbist();
@@ -389,7 +672,7 @@
     cfg  = random_cfg();
     kind = random_value("kind");
     $display("%s: CMD 0x%03h, %0d slices, disturbance %0d at edge %0d", test_name, cmd_word(
-             random_value("op"), random_value("slice")), random_value("slices"), kind, random_value("at"));
+             random_value("op"), random_value("slice")), random_value("slices"), kind, int'(random_value("at")));
     foreach (case_regs[address]) $display("%s: register 0x%03h = 0x%08h", test_name, address, case_regs[address]);
     u_otp.seed(seed * 13 + 5, random_value("otp_wait"));
     u_qdev.configure(random_value("accept_delay"), random_value("exit_delay"), random_value("deny_release"),
@@ -398,6 +681,10 @@
     if (kind == RANDOM_OTP_RETRY) begin
       for (int unsigned n = 1; n <= random_value("inject_count"); n++)
       u_otp.inject(word, n, random_value("inject_kind") == 0 ? u_otp.INJECT_SLVERR : u_otp.INJECT_CORRUPT);
+    end
+    if (kind == RANDOM_PREADY_HOLD) begin
+      u_otp.inject(random_value("hold_word"), 1, u_otp.INJECT_HOLD, 0);
+      $display("%s: OTP word 0x%0h held", test_name, random_value("hold_word"));
     end
     random_setup(cfg);
     if (kind == RANDOM_RESET) begin
@@ -412,10 +699,206 @@
                "%s: OTP word 0x%0h read once more than it failed", test_name, word));
   endtask
 
+  // Outputs in a system reset that came during an ATE session, per edge from the trace: the reset
+  // values from the third edge sampling rst_sys_n low (test mode and bypass from the fourth), and
+  // dom_clk back on clk_sys from the edge the specification gives for the state of clk_tst.
+  task automatic random_ate_reset_outputs(input longint low, input longint r, input longint clocks_from,
+                                          input string what);
+    logic [15:0] word;
+    logic [3:0] clocks;
+    int errors;
+    errors = 0;
+    for (longint e = low + 2; e <= r + 9; e++) begin
+      word = u_mon.at(e);
+      clocks = u_mon.clocks_at(e);
+      if ($isunknown(word) || $isunknown(clocks)) begin
+        fail($sformatf("%s: edge %0d not recorded", what, e));
+        return;
+      end
+      if (e < r && (word[u_mon.T_RST] || word[u_mon.T_SE] || !word[u_mon.T_ISO] || !word[u_mon.T_HOLD]
+          || !word[u_mon.T_QREQ] || word[u_mon.T_DET] || word[u_mon.T_INF] || word[u_mon.T_IRQ]
+          || (e >= low + 3 && !(word[u_mon.T_TEST] && word[u_mon.T_BYPASS])))
+          || (e >= clocks_from && clocks != 4'hF)) begin
+        errors++;
+        if (errors <= 6)
+          fail($sformatf("%s: reset edge %0d: clk %b rst_n %b se %b iso %b hold %b bypass %b test %b qreq_n %b", what,
+                         e - low + 1, clocks, word[u_mon.T_RST], word[u_mon.T_SE], word[u_mon.T_ISO],
+                         word[u_mon.T_HOLD], word[u_mon.T_BYPASS], word[u_mon.T_TEST], word[u_mon.T_QREQ]));
+      end
+    end
+    tb_log::checks++;
+    $display("%s: outputs checked from reset edge 3 to r + 9, dom_clk on clk_sys from reset edge %0d, %0d errors",
+             what, clocks_from - low + 1, errors);
+  endtask
+
+  // A system reset ends the ATE session at once. The port rules are paused around it, because the
+  // mux may stay on clk_tst for up to fourteen reset edges, and the outputs are judged from the
+  // trace instead.
+  task automatic random_ate_system_reset(input int unsigned clock, input string what);
+    longint low;
+    longint r;
+    longint tester_edge;
+    longint clocks_from;
+    logic [15:0] value;
+    logic [31:0] word;
+    logic [11:0] cleared[7];
+    cleared = '{A_PREDICT, A_CYCLES, A_FAIL_MAP, A_ERR, A_FAULT, A_IRQ_STATUS, A_DIAG};
+    u_ate.cancel();
+    @(posedge clk_sys);
+    armed = 0;
+    #(SYS_HALF / 3);
+    rst_sys_n = 1'b0;
+    low = sampling_edge();
+    if (clock == RANDOM_CLOCK_STOPPING) begin
+      fork
+        stop_at(low + random_value("stop_after"));
+      join_none
+    end
+    repeat (random_value("width") + 24) @(posedge clk_sys);
+    #(SYS_HALF / 3);
+    rst_sys_n = 1'b1;
+    r = longint'(u_mon.edge_count) + 1;
+    wait fork;
+    wait_ready(400);
+    tester_edge = longint'($floor((u_ate.edge_time - real'(SYS_HALF)) / real'(SYS_PERIOD))) + 2;
+    clocks_from = tester_edge + 8 > low + 3 ? tester_edge + 8 : low + 3;
+    if (clock == RANDOM_CLOCK_RUNNING) clocks_from = low + 13;
+    else if (clock == RANDOM_CLOCK_STOPPING && clocks_from < low + 13) clocks_from = low + 13;
+    if (u_mon.edge_count < r + 12) wait_edge(r + 12);
+    ate_clocks_set(0);
+    armed = 1;
+    u_mon.disarm();
+    random_ate_reset_outputs(low, r, clocks_from, what);
+    random_reset_values(r, what);
+    compare_comp_status(what, value);
+    check_eq(value, random_value("reset_comp_status"), {what, ": COMP_STATUS after the reset"});
+    reg_read(A_CFG_CAPTURE, word);
+    check_eq(word, RANDOM_RESET_CFG_CAPTURE, {what, ": CFG_CAPTURE after the reset"});
+    for (int k = 0; k < 5; k++) begin
+      reg_read(A_ATE_MASK + 12'(4 * k), word);
+      check_eq(word, 0, $sformatf("%s: ATE_MASK%0d after the reset", what, k));
+    end
+    repeat (ATE_ABORT_SETTLE) @(posedge clk_sys);
+    check_eq(u_qdev.requests - ate_requests, 1, {what, ": one quiesce, none after the reset"});
+    check(qreq_n, {what, ": qreq_n high after the reset"});
+  endtask
+
+  // one ATE session of the case ended by the drawn cause in the drawn phase
+  task automatic random_ate_end(input session_cfg_t cfg, input int unsigned kind, input string what);
+    ate_frame_t frame;
+    bit entered;
+    longint unsigned a;
+    longint unsigned updates;
+    int unsigned line;
+    int unsigned phase;
+    int unsigned clock;
+    logic [15:0] value;
+    logic [31:0] word;
+    frame = frame_of(ate_case_comp);
+    phase = random_value("phase");
+    clock = random_value("clock");
+    what  = $sformatf("%s, %s in the %s at line %0d, %s", what, ate_end_names[kind], phase_names[phase],
+                      random_value("line"), random_clock_names[clock]);
+    ate_begin(ate_case_comp, what, entered);
+    if (!entered) return;
+    if (kind == ATE_STOP) stop_prepare(frame);
+    if (phase == PHASE_START_WAIT) begin
+      repeat (random_value("wait")) @(posedge clk_sys);
+    end else begin
+      repeat (xorshift(x_state) % 20) @(posedge clk_tst);
+      u_ate.send();
+      wait (u_ate.position >= random_value("line"));
+    end
+    if (clock == RANDOM_CLOCK_PARKED) begin
+      u_ate.stop_clock();
+      repeat (PARK_BEFORE) @(posedge clk_sys);
+    end
+
+    // ate_so is compared up to the end cause
+    case (kind)
+      ATE_ABORT: begin
+        u_ate.cancel();
+        abort_fire(a, line);
+      end
+      ATE_STOP: begin
+        updates = u_jtag.update_dr_count;
+        fork
+          u_jtag.pause_to_idle();
+        join_none
+        wait (u_jtag.update_dr_count != updates);
+        u_ate.cancel();
+        #(2 * TCK_HALF);
+        a = sampling_edge();
+      end
+      ATE_WAKE: begin
+        u_ate.cancel();
+        u_qdev.set_active(1'b1);
+        wait (u_mon.seen_active);
+        a = u_mon.active_edge + 1;
+      end
+      ATE_TST_RESET: begin
+        u_ate.cancel();
+        #(SYS_HALF / 3);
+        rst_tst_n = 1'b0;
+        a = sampling_edge();
+        fork
+          if (clock == RANDOM_CLOCK_RUNNING) begin
+            repeat (3) @(posedge clk_tst);
+            #1;
+            check_eq(ate_so, 0, {what, ": ate_so 0 from the third tester edge in reset"});
+          end
+          begin
+            repeat (random_value("width")) @(posedge clk_sys);
+            #(SYS_HALF / 3);
+            rst_tst_n = 1'b1;
+          end
+        join_none
+      end
+      ATE_JTAG_RESET: begin
+        u_ate.cancel();
+        #(SYS_HALF / 3);
+        trst_n = 1'b0;
+        a = sampling_edge();
+        fork
+          begin
+            repeat (random_value("width")) @(posedge clk_sys);
+            #(SYS_HALF / 3);
+            trst_n = 1'b1;
+          end
+        join_none
+      end
+      default: begin
+        $display("%s: %0d ate_so bits compared before the reset, %0d mismatching lines", what, u_ate.compared,
+                 u_ate.mismatches);
+        check_eq(u_ate.mismatches, 0, {what, ": ate_so lines mismatching before the end cause"});
+        random_ate_system_reset(clock, what);
+        u_ate.start_clock();
+        return;
+      end
+    endcase
+    if (clock == RANDOM_CLOCK_STOPPING) stop_at(a + random_value("stop_after"));
+    wait fork;
+    $display("%s: %0d ate_so bits compared before the end cause, %0d mismatching lines", what, u_ate.compared,
+             u_ate.mismatches);
+    check_eq(u_ate.mismatches, 0, {what, ": ate_so lines mismatching before the end cause"});
+
+    ate_end(1, what);
+    end_checks(cfg, a, random_value("exact"), what);
+    reg_read(A_STATUS, word);
+    check_eq(word & (RANDOM_STATUS_MASK | (1 << ST_ATE) | (1 << ST_BUSY)), random_value("status"), {what, ": STATUS"});
+    comp_status_apb(value);
+    check_eq(value & random_value("comp_status_mask"), random_value("comp_status"), {what, ": COMP_STATUS"});
+    expect_err(ERR_NONE, what);
+    expect_fault(2'b00, what);
+    if (kind == ATE_WAKE) u_qdev.set_active(1'b0);
+    u_ate.start_clock();
+  endtask
+
   task automatic t_random_ate();
     string dir;
     session_cfg_t cfg;
     bit ok;
+    int unsigned kind;
     int unsigned stops[$];
     if (!$value$plusargs("ate_case=%s", dir)) begin
       fail("this test needs +ate_case=<folder> from gen_random_case.py");
@@ -423,14 +906,31 @@
     end
     random_load({dir, "/random_ate.txt"}, ok);
     if (!ok) return;
-    cfg = default_cfg();
+    kind = random_value("kind");
+    cfg  = default_cfg();
+    cfg.wake_abort = kind == ATE_WAKE;
     start_test(cfg);
     u_jtag.idle(2);
     u_ate.half = random_value("tst_half");
     ate_case_setup(ok);
     if (!ok) return;
-    $display("%s: COMP_CFG 0x%09h CFG_CAPTURE 0x%08h clk_tst half period %0d ps, parked at line %0d", test_name,
-             ate_case_comp, ate_case_capture, u_ate.half, random_value("stop"));
-    stops.push_back(random_value("stop"));
-    ate_case_session(stops, test_name);
+    $display("%s: COMP_CFG 0x%09h CFG_CAPTURE 0x%08h clk_tst half period %0d ps, end cause %s", test_name,
+             ate_case_comp, ate_case_capture, u_ate.half, ate_end_names[kind]);
+    check_eq(ate_case_comp[18:13] >= random_value("k_min"), 1, "case K at or above the model's K_MIN");
+    if (kind == ATE_CLOCK_STOP) begin
+      $display("%s: clk_tst parked at line %0d", test_name, random_value("stop"));
+      stops.push_back(random_value("stop"));
+      ate_case_session(stops, test_name);
+      return;
+    end
+
+    // the disturbed session, then the whole session again against the model
+    random_ate_end(cfg, kind, test_name);
+    if (kind == ATE_SYS_RESET) begin
+      apply_cfg(cfg);
+      reg_write(A_IRQ_EN, 32'h1);
+    end
+    ate_case_setup(ok);
+    if (!ok) return;
+    ate_case_session(stops, {test_name, ", session again"});
   endtask
