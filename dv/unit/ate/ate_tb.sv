@@ -2,7 +2,6 @@
 
 module ate_tb;
   import wtn_pkg::*;
-  import wtn_tables_pkg::*;
 
   // clk_sys edges fall on odd and clk_tst edges on even picoseconds, so they never coincide
   localparam int unsigned SYS_HALF = 7813;
@@ -88,10 +87,43 @@ module ate_tb;
     return next;
   endfunction
 
+  // The expected chains take the decompressor phase shifter from the constant tables of the
+  // specification, which the reference model reads too, so that an error in the RTL package is seen.
+  int dec_table[NUM_CHAINS][3];
+
+  task automatic read_dec_table();
+    int file;
+    int rows;
+    int chain;
+    int taps[3];
+    bit found;
+    string line;
+    file = $fopen("doc/tables.rst", "r");
+    if (file == 0) begin
+      error("doc/tables.rst not readable");
+      return;
+    end
+    rows  = 0;
+    chain = -1;
+    found = 0;
+    while (rows < NUM_CHAINS) begin
+      if ($fgets(line, file) == 0) break;
+      if (line.substr(0, 25) == "Decompressor phase shifter") found = 1;
+      if (!found) continue;
+      if ($sscanf(line, " * - %d", chain) == 1) continue;
+      if (chain == rows && $sscanf(line, " - %d, %d, %d", taps[0], taps[1], taps[2]) == 3) begin
+        foreach (taps[n]) dec_table[rows][n] = taps[n];
+        rows++;
+      end
+    end
+    $fclose(file);
+    if (rows != NUM_CHAINS) error($sformatf("%0d decompressor table rows read", rows));
+  endtask
+
   function automatic logic [NUM_CHAINS-1:0] dec_chains(input logic [LFSR_WIDTH-1:0] state);
     logic [NUM_CHAINS-1:0] chains;
     for (int i = 0; i < NUM_CHAINS; i++)
-    chains[i] = state[DEC_SHIFTER[i][0]] ^ state[DEC_SHIFTER[i][1]] ^ state[DEC_SHIFTER[i][2]];
+    chains[i] = state[dec_table[i][0]] ^ state[dec_table[i][1]] ^ state[dec_table[i][2]];
     return chains;
   endfunction
 
@@ -684,6 +716,7 @@ module ate_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    read_dec_table();
     tst_half = TST_HALF_MIN + 2 * $urandom_range(TST_HALF_SPREAD);
     // the round trip is measured at the specified 32 MHz, drifting slowly through every phase
     if (test_name == "round_trip") tst_half = TST_HALF_NOMINAL;

@@ -1,3 +1,7 @@
+// The capture buffer is built on its IHP macro branch here, on the macro model at the end of
+// this file, so that the RAM structure synthesis takes is simulated as well.
+`define WTN_IHP_MACROS
+
 `timescale 1ps / 1ps
 
 module diag_tb;
@@ -157,6 +161,10 @@ module diag_tb;
     misr_if.interval_sig = '0;
     misr_if.interval_unload = 0;
     so_word = '0;
+    ram_en = 0;
+    ram_we = 0;
+    ram_addr = '0;
+    ram_wdata = '0;
   endtask
 
   task automatic reset_dut();
@@ -534,6 +542,85 @@ module diag_tb;
     end
   endtask
 
+  // two macro rows of two padded columns each, for the row select of wtn_ram_1p
+  localparam int unsigned RAM_WIDTH = 100;
+  localparam int unsigned RAM_DEPTH = 512;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned RAM_STEPS = 4000;
+
+  logic ram_en;
+  logic ram_we;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [RAM_WIDTH-1:0] ram_wdata;
+  logic [RAM_WIDTH-1:0] ram_rdata;
+
+  wtn_ram_1p #(
+      .WIDTH(RAM_WIDTH),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  function automatic logic [RAM_WIDTH-1:0] random_ram_word();
+    return RAM_WIDTH'({$urandom(), $urandom(), $urandom(), $urandom()});
+  endfunction
+
+  // A read returns the last word written to its address in the next cycle, and rdata holds it
+  // through writes and idle cycles at any address until the next read.
+  task automatic test_ram_rows();
+    logic [RAM_WIDTH-1:0] expected[RAM_DEPTH];
+    logic [RAM_WIDTH-1:0] held;
+    int unsigned held_address;
+    bit held_valid;
+
+    // fill both rows
+    for (int address = 0; address < RAM_DEPTH; address++) begin
+      expected[address] = random_ram_word();
+      ram_en = 1;
+      ram_we = 1;
+      ram_addr = RAM_ADDR_W'(address);
+      ram_wdata = expected[address];
+      tick();
+    end
+
+    // reads, writes and idle cycles at random addresses
+    held = '0;
+    held_address = 0;
+    held_valid = 0;
+    for (int step = 0; step < RAM_STEPS; step++) begin
+      int unsigned kind;
+      kind = $urandom_range(2);
+      ram_en = kind != 2;
+      ram_we = kind == 1 || (kind == 2 && $urandom_range(1) == 1);
+      ram_addr = RAM_ADDR_W'($urandom_range(RAM_DEPTH - 1));
+      ram_wdata = random_ram_word();
+      tick();
+      if (kind == 0) begin
+        held = expected[ram_addr];
+        held_address = ram_addr;
+        held_valid = 1;
+      end else if (kind == 1) begin
+        expected[ram_addr] = ram_wdata;
+      end
+      if (held_valid && ram_rdata !== held)
+        error($sformatf(
+              "ram step %0d: rdata %h after a read of address %0d, expected %h",
+              step,
+              ram_rdata,
+              held_address,
+              held
+              ));
+    end
+    idle_inputs();
+    tick();
+    if (!held_valid) error("ram: no read");
+  endtask
+
   initial begin
     int unsigned seed;
     cycle  = 0;
@@ -557,6 +644,7 @@ module diag_tb;
       "reads": test_reads();
       "reset_pending": test_reset_pending();
       "random": test_random();
+      "ram_rows": test_ram_rows();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -574,6 +662,45 @@ module diag_tb;
     $display("[%0d] error: cycle watchdog", cycle);
     $display("FAIL %s (cycle watchdog)", test_name);
     $finish;
+  end
+
+endmodule
+
+// IHP RM_IHPSG13_1P_256x64 as wtn_ram_1p uses it: a read loads A_DOUT, which holds otherwise,
+// a write with A_REN high passes the written word to A_DOUT, and A_BM masks the written bits.
+// The bist port is tied off by wtn_ram_1p and ignored here.
+module RM_IHPSG13_1P_256x64_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [ 7:0] A_ADDR,
+    input  logic [63:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [63:0] A_DOUT,
+    input  logic [63:0] A_BM,
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [ 7:0] A_BIST_ADDR,
+    input  logic [63:0] A_BIST_DIN,
+    input  logic [63:0] A_BIST_BM
+);
+
+  logic [63:0] cells  [256];
+  logic [63:0] merged;
+
+  assign merged = (A_DIN & A_BM) | (cells[A_ADDR] & ~A_BM);
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) begin
+      cells[A_ADDR] <= merged;
+    end
+    if (A_MEN && A_REN) begin
+      A_DOUT <= A_WEN ? merged : cells[A_ADDR];
+    end
   end
 
 endmodule

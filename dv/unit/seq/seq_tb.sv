@@ -130,6 +130,7 @@ module seq_tb;
     logic [SLICE_W-1:0] fetch_slice;
     logic consume;
     logic cancel;
+    logic otp_err;
     logic ev_done;
     logic ev_err;
     logic ev_fault_det;
@@ -287,6 +288,7 @@ module seq_tb;
     entry.fetch_slice = gold_if.fetch_slice;
     entry.consume = gold_if.consume;
     entry.cancel = gold_if.cancel;
+    entry.otp_err = gold_if.err_now;
     entry.ev_done = ctrl_if.ev_done;
     entry.ev_err = ctrl_if.ev_err;
     entry.ev_fault_det = ctrl_if.ev_fault_det;
@@ -828,6 +830,7 @@ module seq_tb;
     end
     last_entry = trace[trace.size()-1];
     if (!done_seen) error("no ev_done for a session that ended before the accept");
+    if (!last_entry.done) error("STATUS.DONE clear after a session that ended before the accept");
     if (last_entry.predict != 0 || last_entry.cycles != 0)
       error($sformatf("PREDICT %0d CYCLES %0d, expected 0", last_entry.predict, last_entry.cycles));
     if (last_entry.aborted != expect_aborted)
@@ -1840,6 +1843,16 @@ module seq_tb;
       check_session(cycle);
       if (ctrl_if.err.slice != SLICE_W'(position))
         error($sformatf("ERR slice %0d, expected %0d", ctrl_if.err.slice, position));
+
+      // a final failure reads as ERR = OTP at once, although the session runs to the boundary
+      if (!late) begin
+        int strobe;
+        strobe = -1;
+        for (int m = from; m < trace.size() && strobe < 0; m++) if (trace[m].otp_err) strobe = m;
+        if (strobe < 0) error("no err_now from the record stub");
+        else if (strobe + 2 >= trace.size() || trace[strobe+2].err_code != ERR_OTP)
+          error($sformatf("ERR not OTP two edges after err_now at edge %0d", strobe));
+      end
       begin
         bit inf_seen;
         inf_seen = 0;

@@ -830,6 +830,10 @@ module tap_tb;
     if (u_dut.u_tap.ir !== 4'h1) error("IDCODE not selected by trst_n");
     if (u_dut.u_cfg_handshake.request !== 1'b0) error("request flop set with trst_n low");
     if (u_dut.u_net.open !== '0) error("SIB open with trst_n low");
+    if ({u_dut.u_net.g_sib[3].u_sib.sib, u_dut.u_net.g_sib[2].u_sib.sib, u_dut.u_net.g_sib[1].u_sib.sib,
+         u_dut.u_net.g_sib[0].u_sib.sib} !== SIB_COUNT'(0))
+      error("SIB bit set with trst_n low");
+    if (u_dut.u_net.word !== '0) error("segment not cleared with trst_n low");
     if (u_dut.u_net.u_request_handshake.request !== 1'b0)
       error("network request flop set with trst_n low");
     sys_wait(4);
