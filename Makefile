@@ -144,6 +144,7 @@ pnr:
 
 gl: synth $(CUT_NETLIST)
 	dv/gl/run_gl.sh
+	dv/unit/sync/pulse_x.sh
 
 # regenerates the constant tables (committed)
 tables:

@@ -21,62 +21,93 @@ if [[ ${COVERAGE:-0} == 1 ]]; then
 fi
 mkdir -p "$BUILD/cov"
 
-if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
-    --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
-    dv/tests/top/t_watchdog.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
-  tail -n 30 "$BUILD/logs/build.log"
-  echo "build failed"
-  exit 1
-fi
-if [[ ${1:-} == --build-only ]]; then
-  exit 0
-fi
-
-# model cases: folder name, then the case description from the reference model
-model_case() {
-  local name=$1
-  local json=dv/tests/cases/$name.json
-  if [[ -f $json && -f dv/model/gen_case.py ]]; then
-    local stale=0 source
-    for source in "$json" dv/model/*.py dv/cut/*.sv; do
-      [[ -f $CASES/$name/expect.txt && $CASES/$name/expect.txt -nt $source ]] || stale=1
-    done
-    if [[ $stale == 0 ]]; then
-      echo "$CASES/$name"
-      return
-    fi
-    if python3 dv/model/gen_case.py "$json" "$CASES/$name" >"$BUILD/logs/case_$name.log" 2>&1; then
-      echo "$CASES/$name"
-      return
-    fi
-    echo "case $name: generator failed, see $BUILD/logs/case_$name.log" >&2
+build_bench() {
+  if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
+      --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
+      dv/tests/top/t_watchdog.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
+    tail -n 30 "$BUILD/logs/build.log"
+    echo "build failed"
+    return 1
   fi
-  echo ""
 }
+if [[ ${1:-} == --build-only ]]; then
+  build_bench
+  exit
+fi
 
+# case arguments only name the case here. The cases of the selected tests are
+# generated further down, side by side and while the testbench builds
+CASE_KINDS=$BUILD/logs/case_kinds.txt
+CASES_FAILED=$BUILD/logs/cases_failed.txt
+: >"$CASE_KINDS"
+: >"$CASES_FAILED"
+
+# model cases from the reference model
 case_arg() {
   local plusarg=$1
-  local dir
-  dir=$(model_case "$2")
-  [[ -n $dir ]] && echo "+$plusarg=$dir"
+  local name=$2
+  [[ -f dv/tests/cases/$name.json && -f dv/model/gen_case.py ]] || return 0
+  echo "model $name" >>"$CASE_KINDS"
+  echo "+$plusarg=$CASES/$name"
 }
 
 # ATE cases: the stream and configuration of an ATE session from the reference model
 ate_case() {
   local name=$1
-  local json=dv/tests/cases/$name.json
-  if [[ -f $json && -f dv/model/gen_ate_case.py ]]; then
-    local stale=0 source
-    for source in "$json" dv/model/*.py dv/cut/*.sv; do
-      [[ -f $CASES/$name/ate_stream.txt && $CASES/$name/ate_stream.txt -nt $source ]] || stale=1
-    done
-    if [[ $stale == 1 ]] && ! python3 dv/model/gen_ate_case.py "$json" "$CASES/$name" >"$BUILD/logs/case_$name.log" 2>&1; then
-      echo "case $name: generator failed, see $BUILD/logs/case_$name.log" >&2
-      return
-    fi
-    echo "+ate_case=$CASES/$name"
-  fi
+  [[ -f dv/tests/cases/$name.json && -f dv/model/gen_ate_case.py ]] || return 0
+  echo "ate $name" >>"$CASE_KINDS"
+  echo "+ate_case=$CASES/$name"
 }
+
+# generates the stale cases of one kind, each under a lock of its own, so that
+# runs sharing CASES (the mutants in ci) never write a case at the same time
+generate_cases() {
+  local kind=$1
+  shift
+  local file generator stale=() sources name lock seed
+  case $kind in
+    model) file=expect.txt generator=(python3 dv/model/gen_case.py) ;;
+    ate) file=ate_stream.txt generator=(python3 dv/model/gen_ate_case.py) ;;
+    random_lbist) file=random.txt generator=(python3 dv/model/gen_random_case.py --out "$CASES") ;;
+    random_ate) file=random_ate.txt generator=(python3 dv/model/gen_random_case.py --ate --out "$CASES") ;;
+  esac
+  mkdir -p "$CASES/locks"
+  for name in "$@"; do
+    exec {lock}>"$CASES/locks/$name"
+    flock "$lock"
+    sources=(dv/model/*.py dv/cut/*.sv)
+    [[ $kind == random_* ]] || sources+=("dv/tests/cases/$name.json")
+    for source in "${sources[@]}"; do
+      if [[ ! $CASES/$name/$file -nt $source ]]; then
+        rm -f "$CASES/$name/$file"
+        stale+=("$name")
+        break
+      fi
+    done
+  done
+  [[ ${#stale[@]} -gt 0 ]] || return 0
+
+  local start=$SECONDS log=$BUILD/logs/case_${stale[0]}.log
+  if [[ $kind == random_* ]]; then
+    for name in "${stale[@]}"; do
+      seed=${name##*_}
+      generator+=("$seed")
+    done
+    "${generator[@]}" >"$log" 2>&1
+  elif ! "${generator[@]}" "dv/tests/cases/${stale[0]}.json" "$CASES/${stale[0]}" >"$log" 2>&1; then
+    rm -f "$CASES/${stale[0]}/$file"
+  fi
+  for name in "${stale[@]}"; do
+    if [[ -f $CASES/$name/$file ]]; then
+      echo "$name $((SECONDS - start))" >>"$BUILD/logs/case_times.txt"
+    else
+      echo "$name" >>"$CASES_FAILED"
+      echo "case $name: generator failed, see $log" >&2
+    fi
+  done
+}
+export -f generate_cases
+export CASES CASES_FAILED
 
 SLICE_CASE=$(case_arg case run_slice_7)
 KEYON_CASE=$(case_arg case keyon_32)
@@ -89,23 +120,13 @@ DIAG_LONG_CASES="$(case_arg case diag_long) $(case_arg case2 diag_chain_len_1)"
 DIAG_OTP_CASE=$(case_arg case diag_otp)
 DIAG_SMALL_CASE=$(case_arg case diag_small)
 
-# numbered model cases of one test, +<plusarg><n> and +<plusarg>_cases; they
-# are generated side by side first, because each generator loads the netlist
+# numbered model cases of one test, +<plusarg><n> and +<plusarg>_cases
 case_list() {
   local plusarg=$1
   local index=0
   local name
   shift
-  for name in "$@"; do
-    model_case "$name" >/dev/null &
-    index=$((index + 1))
-    if [[ $((index % JOBS)) == 0 ]]; then
-      wait
-    fi
-  done
-  wait
   local args="+${plusarg}_cases=$#"
-  index=0
   for name in "$@"; do
     args+=" $(case_arg "$plusarg$index" "$name")"
     index=$((index + 1))
@@ -138,6 +159,7 @@ TESTS=(
   "pats_slices 17"
   "cfg_refused 18"
   "reset_session 19"
+  "reset_short 91"
   "reset_handshake 20"
   "regs_reset 21"
   "regs_access 22"
@@ -167,6 +189,9 @@ TESTS=(
   "ate_tst_short 69"
   "ate_jtag_torn 65"
   "ate_reset_first 66"
+  "ate_sys_reset_1 87 $SLICE_CASE $(ate_case ate_basic)"
+  "ate_sys_reset_2 88 $SLICE_CASE $(ate_case ate_basic)"
+  "ate_sys_reset_20 89 $SLICE_CASE $(ate_case ate_basic)"
   "diag_defects 24 $DIAG_DEFECT_CASES"
   "diag_keyon 25 $DIAG_KEYON_CASE"
   "diag_no_fail 26 $DIAG_NO_FAIL_CASE"
@@ -184,46 +209,23 @@ TESTS=(
   "capture_trains 70 $CAPTURE_CASES"
   "capture_refused 71 $REFUSED_CASES"
   "capture_ate_masked 72"
+  "cmd_answer 90"
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
 # RANDOM_SEEDS and RANDOM_ATE_SEEDS set how many, and the argument 'random'
 # selects all of them
 RANDOM_SEEDS=${RANDOM_SEEDS:-20}
-RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-4}
-ARGUMENTS=" $* "
+RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-8}
 random_tests() {
   local kind=$1
   local count=$2
-  local flag="" file=random.txt plusarg=case
-  local stale=() seed name source
-  if [[ $kind == ate ]]; then
-    flag=--ate
-    file=random_ate.txt
-    plusarg=ate_case
-  fi
+  local plusarg=case seed name
+  [[ $kind == ate ]] && plusarg=ate_case
   for ((seed = 1; seed <= count; seed++)); do
     name=random_${kind}_$seed
-    [[ $ARGUMENTS == "  " || $ARGUMENTS == *" random "* || $ARGUMENTS == *" $name "* ]] || continue
-    for source in dv/model/*.py dv/cut/*.sv; do
-      if [[ ! $CASES/$name/$file -nt $source ]]; then
-        rm -f "$CASES/$name/$file"
-        stale+=("$seed")
-        break
-      fi
-    done
-  done
-  if [[ ${#stale[@]} -gt 0 ]]; then
-    printf '%s\n' "${stale[@]}" | xargs -n 4 -P "$JOBS" python3 dv/model/gen_random_case.py $flag --out "$CASES" \
-      >>"$BUILD/logs/random_cases.log" 2>&1
-  fi
-  for ((seed = 1; seed <= count; seed++)); do
-    name=random_${kind}_$seed
-    if [[ -f $CASES/$name/$file ]]; then
-      TESTS+=("$name $seed +$plusarg=$CASES/$name")
-    else
-      TESTS+=("$name $seed")
-    fi
+    echo "random_$kind $name" >>"$CASE_KINDS"
+    TESTS+=("$name $seed +$plusarg=$CASES/$name")
   done
 }
 random_tests lbist "$RANDOM_SEEDS"
@@ -234,9 +236,17 @@ run_one() {
   local seed=$2
   shift 2
   local log=$BUILD/logs/$name.log
+  local start=$SECONDS argument
+  for argument in "$@"; do
+    if [[ $argument == +*="$CASES"/* ]] && grep -qx "${argument##*/}" "$CASES_FAILED"; then
+      echo "FAIL $name: case ${argument##*/} was not generated"
+      return
+    fi
+  done
   rm -f "$BUILD/cov/$name.dat"
   timeout 900 "$BUILD/obj/wtn_tb" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 \
     "+verilator+seed+$seed" "+verilator+coverage+file+$BUILD/cov/$name.dat" "$@" >"$log" 2>&1
+  echo "$name $((SECONDS - start))" >>"$BUILD/logs/test_times.txt"
   if grep -q "^RESULT PASS $name " "$log"; then
     echo "PASS $name"
   else
@@ -275,7 +285,51 @@ for name in "${SELECTED[@]}"; do
   [[ $found == 1 ]] || UNKNOWN+=("$name")
 done
 
-printf '%s\n' "${LIST[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}' | tee "$BUILD/logs/summary.txt"
+# longest cases and tests, started first, and random seeds per generator call
+SLOW_CASES="keyon_32 diag_keyon diag_stuck capture_stagger_max"
+SLOW_TESTS="diag_keyon keyon same_slice diag_long diag_defects ate_end_stop net_diag_read ate_end_abort"
+RANDOM_GROUP=4
+
+# cases of the selected tests, the longest first, while the testbench builds
+build_bench &
+build=$!
+declare -A KIND NEEDED
+while read -r kind name; do
+  KIND[$name]=$kind
+done <"$CASE_KINDS"
+for entry in "${LIST[@]}"; do
+  for word in $entry; do
+    [[ $word == +*="$CASES"/* ]] && NEEDED[${word##*/}]=1
+  done
+done
+: >"$BUILD/logs/case_times.txt"
+{
+  for kind in random_lbist random_ate; do
+    for name in "${!NEEDED[@]}"; do
+      [[ ${KIND[$name]:-} == "$kind" ]] && echo "$name"
+    done | sort -t_ -k3 -n | xargs -r -n "$RANDOM_GROUP" echo "$kind"
+  done
+  for name in $SLOW_CASES; do
+    [[ -n ${NEEDED[$name]:-} && -n ${KIND[$name]:-} ]] && echo "${KIND[$name]} $name"
+  done
+  for name in "${!NEEDED[@]}"; do
+    [[ -z ${KIND[$name]:-} || ${KIND[$name]} == random_* || " $SLOW_CASES " == *" $name "* ]] || echo "${KIND[$name]} $name"
+  done
+} | xargs -r -d '\n' -n 1 -P "$JOBS" bash -c 'generate_cases $1' _
+wait "$build" || exit 1
+
+# the longest tests start first, so that none of them is left running alone at the end
+: >"$BUILD/logs/test_times.txt"
+ORDERED=()
+for name in $SLOW_TESTS; do
+  for entry in "${LIST[@]}"; do
+    [[ ${entry%% *} == "$name" ]] && ORDERED+=("$entry")
+  done
+done
+for entry in "${LIST[@]}"; do
+  [[ " $SLOW_TESTS " == *" ${entry%% *} "* ]] || ORDERED+=("$entry")
+done
+printf '%s\n' "${ORDERED[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}' | tee "$BUILD/logs/summary.txt"
 for name in "${UNKNOWN[@]}"; do
   echo "FAIL $name: no such test" | tee -a "$BUILD/logs/summary.txt"
 done

@@ -8,6 +8,7 @@ unit=$1
 shift
 rtl=${RTL_DIR:-rtl}
 build="${BUILD:-build}/unit/$unit"
+JOBS=${JOBS:-$(nproc)}
 mkdir -p "$build"
 
 # bench sources and the checkers bound into it
@@ -37,6 +38,7 @@ case $unit in
     bench=(dv/tb/wtn_tb_jtag_pkg.sv dv/unit/tap/tap_tb.sv)
     # the network tests make one c++ file that takes minutes at -Os
     cflags=(-CFLAGS -O0)
+    heavy_build=1
     ;;
   diag)
     checkers=(wtn_diag_chk)
@@ -68,13 +70,35 @@ if [[ ${COVERAGE:-0} == 1 ]]; then
 fi
 mkdir -p "$build/cov"
 
-if ! verilator --binary -j 0 "${cflags[@]}" "${coverage[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# the tap bench's c++ needs about 4 GB to compile. Its builds from this
+# checkout wait for one of a few slots, one per 6 GB of memory, so that
+# mutant builds side by side never run the machine out of memory.
+if [[ ${heavy_build:-0} == 1 ]]; then
+  slots=$(awk '/^MemTotal:/ { print int($2 / 6291456) }' /proc/meminfo)
+  [[ $slots -gt 0 ]] || slots=1
+  mkdir -p build/locks
+  slot_taken=0
+  while [[ $slot_taken == 0 ]]; do
+    for ((slot = 1; slot <= slots; slot++)); do
+      exec {slot_lock}>"build/locks/heavy_build_$slot"
+      if flock -n "$slot_lock"; then
+        slot_taken=1
+        break
+      fi
+      exec {slot_lock}>&-
+    done
+    [[ $slot_taken == 1 ]] || sleep 2
+  done
+fi
+
+if ! verilator --binary -j "$JOBS" "${cflags[@]}" "${coverage[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ps/1ps --top-module "${unit}_tb" -y "$rtl" -y "$rtl/chk" +libext+.sv \
     -Mdir "$build/obj" -o "${unit}_tb" "${sources[@]}" "${bench[@]}" >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
   echo "build failed, see $build/build.log"
   exit 1
 fi
+[[ -n ${slot_lock:-} ]] && exec {slot_lock}>&-
 if [[ ${1:-} == --build-only ]]; then
   exit 0
 fi
@@ -83,37 +107,51 @@ selected=("$@")
 if [[ ${#selected[@]} -eq 0 ]]; then
   rm -f "$build"/cov/*.dat
 fi
-passed=0
-failed=0
-known=0
-while read -r name seed; do
-  if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" $name "* ]]; then
-    continue
-  fi
-  args=(+test="$name" +seed="$seed")
+# one test and seed, reported as one PASS, KNOWN FAIL or FAIL line
+run_test() {
+  local name=$1
+  local seed=$2
+  local args=(+test="$name" +seed="$seed")
+  local log="$build/${name}_$seed.log"
   if [[ $unit == gold ]]; then
-    python3 dv/unit/gold/otp_image.py --seed "$seed" --out "$build/otp_$seed.hex"
-    args+=(+image="$build/otp_$seed.hex")
+    python3 dv/unit/gold/otp_image.py --seed "$seed" --out "$build/otp_${name}_$seed.hex"
+    args+=(+image="$build/otp_${name}_$seed.hex")
   fi
   # source flops power up at random values, as they do in silicon with tck and clk_tst stopped
   if [[ $unit == sync || $unit == tap || $unit == ate ]]; then
     args+=(+verilator+rand+reset+2 +verilator+seed+"$seed")
   fi
-  log="$build/${name}_$seed.log"
   args+=(+verilator+coverage+file+"$build/cov/${name}_$seed.dat")
   rm -f "$build/cov/${name}_$seed.dat"
   timeout 600 "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1
   if grep -q "^PASS $name" "$log"; then
-    passed=$((passed + 1))
+    echo "PASS $name seed $seed"
   elif grep -q "^unit-$unit $name " dv/known_issues.txt; then
-    known=$((known + 1))
     echo "KNOWN FAIL $name seed $seed: $(grep -m1 "^unit-$unit $name " dv/known_issues.txt | cut -d' ' -f3-)"
   else
-    failed=$((failed + 1))
-    echo "FAIL $name seed $seed, see $log"
-    grep -m 5 "error" "$log"
+    local errors
+    errors=$(grep -m 5 "error" "$log" | sed 's/^/  /')
+    printf '%s\n' "FAIL $name seed $seed, see $log" ${errors:+"$errors"}
   fi
-done <"dv/unit/$unit/tests.txt"
+}
+export -f run_test
+export unit build
+
+# tests run side by side, JOBS at a time
+results=$build/results.txt
+listed=" $(awk '{print $1}' "dv/unit/$unit/tests.txt" | tr '\n' ' ') "
+while read -r name seed; do
+  if [[ ${#selected[@]} -eq 0 || " ${selected[*]} " == *" $name "* ]]; then
+    echo "$name $seed"
+  fi
+done <"dv/unit/$unit/tests.txt" | xargs -r -d '\n' -n 1 -P "$JOBS" bash -c 'run_test $1' _ >"$results"
+for name in "${selected[@]}"; do
+  [[ $listed == *" $name "* ]] || echo "FAIL $name: no such test in dv/unit/$unit/tests.txt" >>"$results"
+done
+grep -v '^PASS ' "$results"
+passed=$(grep -c '^PASS ' "$results")
+failed=$(grep -c '^FAIL ' "$results")
+known=$(grep -c '^KNOWN FAIL ' "$results")
 [[ $known -gt 0 ]] && echo "$known known failures, listed in dv/known_issues.txt"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -79,9 +79,11 @@
   `include "t_tap.svh"
   `include "t_ate.svh"
   `include "t_ate_end.svh"
+  `include "t_ate_reset.svh"
   `include "t_net.svh"
   `include "t_net_reset.svh"
   `include "t_capture.svh"
+  `include "t_mutant_cmd.svh"
   `include "t_random.svh"
 
   // one process per test, so that every test compiles into a function of its own
@@ -117,6 +119,7 @@
   `WTN_TEST(pats_slices, t_pats_slices())
   `WTN_TEST(cfg_refused, t_cfg_refused())
   `WTN_TEST(reset_session, t_reset_session())
+  `WTN_TEST(reset_short, t_reset_short())
   `WTN_TEST(reset_handshake, t_reset_handshake())
   `WTN_TEST(regs_reset, t_regs_reset())
   `WTN_TEST(regs_access, t_regs_access())
@@ -154,6 +157,9 @@
   `WTN_TEST(ate_tst_short, t_ate_tst_short())
   `WTN_TEST(ate_jtag_torn, t_ate_jtag_torn())
   `WTN_TEST(ate_reset_first, t_ate_reset_first())
+  `WTN_TEST(ate_sys_reset_1, t_ate_sys_reset_1())
+  `WTN_TEST(ate_sys_reset_2, t_ate_sys_reset_2())
+  `WTN_TEST(ate_sys_reset_20, t_ate_sys_reset_20())
   `WTN_TEST(net_sibs, t_net_sibs())
   `WTN_TEST(net_access, t_net_access())
   `WTN_TEST(net_diag_read, t_net_diag_read())
@@ -163,6 +169,7 @@
   `WTN_TEST(capture_trains, t_capture_trains())
   `WTN_TEST(capture_refused, t_capture_refused())
   `WTN_TEST(capture_ate_masked, t_capture_ate_masked())
+  `WTN_TEST(cmd_answer, t_cmd_answer())
 
   // constrained-random sessions, one test name per seed
   initial begin
