@@ -5,15 +5,22 @@ draw UNIT COUNT TEST   add COUNT rows for UNIT, half on control lines
 fill FILE COUNT        add rows to FILE until it has COUNT, on lines that decide control flow,
                        counts, compares, resets or clock enables; their test is 'pending' until
                        a test that kills them is named
-run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test, or prove it
-                       equivalent with eqy where the test is eqy:<module>
+run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test: unit-<name> (the whole
+                       unit suite), unit-<name>:<test>[,<test>], top:<test>, or eqy:<module>,
+                       which proves the mutated module equivalent
+
+MUTANT_WORKERS (4) rows run side by side, MUTANT_JOBS (2) make jobs of a top-level build,
+MUTANT_OPT_FAST (-O0) the c++ optimization of the mutant builds, MUTANT_TIMEOUT (1500) seconds
+for a build or a test run.
 """
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -145,11 +152,11 @@ def draw(unit, count, test):
 
 
 EQY_SCRIPT = """[gold]
-read_slang {gold} --top {top}
+read_slang -F {gold} --top {top} --allow-toplevel-iface-ports
 prep -top {top}
 
 [gate]
-read_slang {gate} --top {top}
+read_slang -F {gate} --top {top} --allow-toplevel-iface-ports
 prep -top {top}
 
 [strategy sby]
@@ -160,59 +167,161 @@ engine smtbmc bitwuzla
 
 
 def prove_equivalent(row, work):
-    # eqy:<module> rows: the mutated module against the original, packages read with both
+    # eqy:<module> rows: the mutated module against the original, each read with its whole file
+    # list, so that a mutant in a package or a submodule is seen, and with interface ports as ports
     top = row["test"].split(":", 1)[1]
-    packages = [str(ROOT / "rtl" / name) for name in ("wtn_pkg.sv", "wtn_tables_pkg.sv")]
     script = work / "equivalence.eqy"
-    script.write_text(EQY_SCRIPT.format(top=top, gold=" ".join(packages + [str(ROOT / row["file"])]),
-                                        gate=" ".join(packages + [str(work / row["file"])])))
-    result = subprocess.run(["eqy", "-f", script.name], cwd=work, capture_output=True, text=True)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    return "equivalent" if result.returncode == 0 else "not proved"
+    script.write_text(EQY_SCRIPT.format(top=top, gold=ROOT / "rtl" / "wtn.f", gate=work / "rtl" / "wtn.f"))
+    status = command(["eqy", "-f", "-j", BUILD_JOBS, script.name], dict(os.environ), work / "eqy.log", cwd=work)
+    return "equivalent" if status == 0 else "not proved"
 
 
-def run_one(row):
-    if row["test"].startswith("waived"):
-        return "waived"
-    if row["test"] == "pending":
-        return "no test named"
-    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+# mutant builds: no coverage counting, c++ through ccache at a lighter optimization
+WORKERS = int(os.environ.get("MUTANT_WORKERS", "4"))
+BUILD_JOBS = os.environ.get("MUTANT_JOBS", "2")
+OPT_FAST = os.environ.get("MUTANT_OPT_FAST", "-O0")
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1500"))
+BUILD_ROOT = ROOT / os.environ.get("BUILD", "build") / "mutants"
+FAILED = re.compile(r"^(RESULT FAIL |FAIL |%Error|%Fatal)", re.M)
+
+
+def command(args, env, log, cwd=ROOT):
+    # own process group, so a time-out ends the bench and the script around it
+    with open(log, "w") as out:
+        process = subprocess.Popen(args, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def mutant_env(work):
+    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD=str(work / "build"), COVERAGE="0",
+               JOBS=BUILD_JOBS, OBJCACHE=os.environ.get("OBJCACHE") or shutil.which("ccache") or "")
+    # picked up by the make that verilator starts for the c++ build
+    env["MAKEFLAGS"] = f"OPT_FAST={OPT_FAST}" if OPT_FAST else ""
+    return env
+
+
+def apply(row, work):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines()
     hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not hits:
-        return "line gone"
+        return False
     index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
+    return True
+
+
+def test_commands(test):
+    # unit-<name>, unit-<name>:<test>[,<test>], top:<test>
+    if test.startswith("unit-"):
+        unit, _, names = test[len("unit-"):].partition(":")
+        selected = [name for name in names.split(",") if name]
+        return ["dv/unit/run.sh", unit, "--build-only"], ["dv/unit/run.sh", unit] + selected
+    if test.startswith("top:"):
+        name = test.split(":", 1)[1]
+        return ["dv/run_top.sh", "--build-only"], ["dv/run_top.sh", name]
+    return None
+
+
+def bench_failed(work, test, output):
+    # a kill is a failing verdict of the bench or a checker in the failed test's own log, never a
+    # wall-clock time-out, a crash or a test that did not run
+    if test.startswith("unit-"):
+        unit = test[len("unit-"):].partition(":")[0]
+        logs = [f"unit/{unit}/{name}_{seed}.log"
+                for name, seed in re.findall(r"^FAIL (\w+) seed (\d+)", output, re.M)]
+    else:
+        logs = [f"top/logs/{name}.log" for name in re.findall(r"^FAIL (\w+): ", output, re.M)]
+    for log in logs:
+        path = work / "build" / log
+        if path.exists() and FAILED.search(path.read_text(errors="replace")):
+            return True
+    return False
+
+
+def run_one(row):
+    result = {"verdict": "", "build": 0.0, "test": 0.0}
+    if row["test"].startswith("waived"):
+        result["verdict"] = "waived"
+        return result
+    if row["test"] == "pending":
+        result["verdict"] = "no test named"
+        return result
+    work = BUILD_ROOT / f"m{row['id']}"
+    if not apply(row, work):
+        result["verdict"] = "line gone"
+        return result
     if row["test"].startswith("eqy:"):
-        return prove_equivalent(row, work)
-    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD=str(work / "build"))
+        start = time.monotonic()
+        result["verdict"] = prove_equivalent(row, work)
+        result["test"] = time.monotonic() - start
+        return result
+    commands = test_commands(row["test"])
+    if commands is None:
+        result["verdict"] = "unknown test kind"
+        return result
+    build, test = commands
+    env = mutant_env(work)
+
+    start = time.monotonic()
+    status = command(build, env, work / "build.log")
+    result["build"] = time.monotonic() - start
+    if status != 0:
+        result["verdict"] = "does not build" if status is not None else "build time-out"
+    else:
+        start = time.monotonic()
+        status = command(test, env, work / "run.log")
+        result["test"] = time.monotonic() - start
+        output = (work / "run.log").read_text(errors="replace")
+        if status is None:
+            result["verdict"] = "time-out"
+        elif status == 0:
+            result["verdict"] = "SURVIVED"
+        elif bench_failed(work, row["test"], output):
+            result["verdict"] = "killed"
+        else:
+            result["verdict"] = "no verdict"
+
+    # the logs stay, the objects go, because a top-level build takes about 200 MB
+    for folder in (work / "build").glob("**/obj"):
+        shutil.rmtree(folder, ignore_errors=True)
+    return result
+
+
+def cost(row):
+    # longest first: top-level builds, then proofs, then the unit benches
     test = row["test"]
-    build = subprocess.run(["make", "-s", f"build-{test.split(':')[0]}"], cwd=ROOT, env=env,
-                           capture_output=True, text=True)
-    if build.returncode != 0:
-        return "does not build"
-    result = subprocess.run(["make", "-s", f"run-{test.replace(':', '-')}"], cwd=ROOT, env=env,
-                            capture_output=True, text=True)
-    (work / "run.log").write_text(result.stdout + result.stderr)
-    return "killed" if result.returncode != 0 else "SURVIVED"
+    return 0 if test.startswith("top:") else 1 if test.startswith("eqy:") else 2
 
 
 def run(selection):
     rows = [r for r in load() if not selection or r["unit"] in selection or r["id"] in selection]
-    workers = max(1, (os.cpu_count() or 2) // 2)
-    with ThreadPoolExecutor(workers) as pool:
-        verdicts = list(pool.map(run_one, rows))
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    order = sorted(range(len(rows)), key=lambda i: cost(rows[i]))
+    with ThreadPoolExecutor(max(1, WORKERS)) as pool:
+        done = dict(zip(order, pool.map(run_one, [rows[i] for i in order])))
     killed = waived = equivalent = 0
-    for row, verdict in zip(rows, verdicts):
+    for index, row in enumerate(rows):
+        result = done[index]
+        verdict = result["verdict"]
         killed += verdict == "killed"
         waived += verdict == "waived"
         equivalent += verdict == "equivalent"
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+        test = "waived" if row["test"].startswith("waived") else row["test"]
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} "
+              f"build {result['build']:.0f} s test {result['test']:.0f} s {test}")
+    print(f"{len(rows)} rows in {time.monotonic() - started:.0f} s with {WORKERS} workers")
     print(f"{waived} waived, listed with their reasons in {TABLE.relative_to(ROOT)}")
     print(f"{equivalent} proved equivalent by eqy")
     print(f"{killed + equivalent} passed, {len(rows) - killed - waived - equivalent} failed")
