@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed against the requirements before design work, by reviewers
 who had no part in it. They worked concrete cases through it and reported the
-faults they could show. A second review of the plan added R14 to R17. The table
-keeps each failing case, its severity, the fix and the test or run that covers
-it.
+faults they could show. A second review of the plan added R14 to R17. A review
+of release 1.0 as a whole added R26 to R35. The table keeps each failing case,
+its severity, the fix and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -224,3 +224,126 @@ it.
        network update in that time is still dropped with ERR, as the
        specification now says.
      - Top-level test ate_reset_first, with every START refused and no update dropped from 9 cycles before to 12 after the end of the reset. make formal, the four wtn_fv_sync_handshake proofs, which now track a word accepted during the destination reset, and the cover task cover_dst_reset, which the earlier handshake does not reach. Top-level test net_reset_first for the network.
+   * - R26
+     - A system reset during an ATE session left the tester-side framer running.
+       ate_so carried compacted data after the reset, and the next ATE start
+       reached ENTERED but never took its start code, so the session hung in
+       PHASE ATE until an ABORT.
+     - high
+     - The framer, decompressor and compactor take the system reset through a
+       tester-domain copy caught asynchronously, so a reset of one clk_sys cycle
+       is not missed and the copy acts once clk_tst runs.
+     - Top-level tests ate_sys_reset_1, ate_sys_reset_2 and ate_sys_reset_20: a
+       system reset of 1, 2 and 20 cycles in the start-code wait, a mask load, a
+       warm-up, a shift at 32 and at 24 MHz, a shift with clk_tst parked and a
+       capture window, then a RUN_SLICE and an ATE session against the model.
+   * - R27
+     - With a system reset of one or two cycles qreq_n was still low at edge r,
+       so a Q-Channel device reset with rst_sys_n took a request that qreq_n then
+       withdrew. With one cycle pready was high at edge r, and otp_psel had the
+       same gap.
+     - medium
+     - Flops set by rst_sys_n hold qreq_n high up to the third edge after the
+       reset ends, one edge past the channel's own reset, so qreq_n cannot
+       glitch. A flop set by rst_sys_n keeps the APB slave and the OTP master idle
+       until the synchronized reset takes over.
+     - Top-level tests ate_sys_reset_1 and ate_sys_reset_2, the bound checker
+       wtn_qch_inv_chk (a_qreq_high_in_reset, a_hold_ends_high) and wtn_acc_chk
+       in every simulation.
+   * - R28
+     - The monitor expected dom_clk free-running from the fourth edge of every
+       system reset, while the specification allows up to the fourteenth when
+       the clock mux was on clk_tst, and no test reset the system during an ATE
+       session.
+     - low
+     - The monitor applies the rule of the Resets section, with the mux state
+       taken from the ports and from the tester model's session and clk_tst.
+     - Top-level tests ate_sys_reset_1, ate_sys_reset_2 and ate_sys_reset_20,
+       and every existing reset and ATE test rerun with the new monitor.
+   * - R29
+     - wtn_sync_pulse had no reset on its toggle, synchronizer and edge detect,
+       so a four-valued simulation from X kept them unknown and the framer's
+       'ended' and acknowledge inputs could stay unknown in a gate-level run.
+     - medium
+     - A source reset clears the toggle and, through a flop set asynchronously
+       and two plain stages, the destination side, so the pair is 0 and 0 when
+       it ends. A destination reset still only masks the output, so R22 holds.
+     - make formal, wtn_fv_sync_pulse (unbounded) and its cover task, the wtn_sync
+       unit tests pulse_reset_parked and pulse_reset_traffic, and dv/unit/sync/pulse_x.sh
+       in make gl (wtn_sync_pulse and wtn_ate as netlists in Icarus from X).
+   * - R30
+     - The layout flow reads the design with its hierarchy kept. wtn_acc passed
+       its control modport to the register file, which did not drive the JTAG
+       reset, the ATE request and the COMP_CFG word, so they were tied to unknown
+       values in the register file and conflicted with wtn_acc's drivers. The
+       netlist of make synth, and so release 1.0's layout, had no path from the
+       TAP to the system domain and no ATE function. make elab read the design
+       flattened and did not see it.
+     - high
+     - The register file drives the three signals onto its modport from input
+       ports. make elab also reads the design with the layout flow's options and
+       fails on any undriven or multiply driven net across a module boundary.
+     - make elab (syn/elab_hier.ys). make gl: IDCODE, two register-network reads
+       and an ATE session of 4 patterns whose ate_so care bits equal the model's,
+       on the synthesized netlist.
+   * - R31
+     - The block flops of the clock mux (block_b and its counts) had no reset,
+       so in a four-valued simulation of the netlist they stayed unknown, the
+       switch to clk_tst never completed and the ATE watchdog left FAULT.INF
+       unknown.
+     - medium
+     - The quiet system and tester reset that already saturates the mux's other
+       counts also lifts the block.
+     - make gl (the ATE session on the netlist from X), make formal
+       (wtn_fv_clk_mux, three tasks) and make test-unit-occ.
+   * - R32
+     - A system reset of one clk_sys cycle from functional mode set isolation
+       and hold but left test mode and bypass clear, because the synchronized
+       reset was over before they could follow isolation, while the Resets
+       section lists them set one edge after isolation.
+     - low
+     - wtn_xctl sets its entry flag in reset, so test mode and bypass follow
+       isolation one edge after the reset however short it is.
+     - Top-level test reset_short (resets of one and two cycles while idle), the
+       bound checker wtn_xctl_chk, and mutant row 85, which restores the earlier
+       line.
+   * - R33
+     - The constrained-random sessions drew no ABORT before edge 3, no
+       disturbance in a diagnostic session, no OTP PREADY hold, no exit timeout,
+       and in ATE sessions nothing but the clock stop. One of the new ATE draws
+       found R26 again, and one found a bound checker (wtn_occ_chk
+       a_force_only_stopped) that judged the clock-stop force one edge late
+       when a tester reset cleared the stop count in the edge that set it.
+     - medium
+     - The generator draws 17 LBIST disturbances and 7 ATE end causes at a
+       random phase and tester clock, each with its outcome from the model and
+       the specification. The checker now takes the stop seen one edge before
+       the force.
+     - make test-top, random_lbist_1 to 20 and random_ate_1 to 8. Outside CI,
+       make test-top-random SEEDS=200 ATE_SEEDS=40.
+   * - R34
+     - The mutant table had 30 rows and none in eleven RTL files, among them
+       the clock mux, the ATE framer, the TAP, the register network and the
+       handshakes.
+     - medium
+     - Every RTL file of more than 40 lines has at least three rows drawn on
+       lines that decide control flow, counts, compares, resets or clock
+       enables, each with the shortest test that kills it. Surviving rows got
+       new tests (wtn_diag ram_rows, wtn_tap trst_static, reset_short). Rows
+       whose mutant does not build left the table and were drawn again.
+     - make mutants. Eight rows are waived or proved equivalent by eqy, above
+       the one in twenty that the requirements allow (see the README's known
+       issues).
+   * - R35
+     - make ci ran its suites in three slots of half the cores, generated the
+       model cases one after another and built every mutant with coverage
+       counting, so .ci/run took 51 minutes.
+     - medium
+     - Every suite starts at once with two jobs each, the mutants run at a
+       lower priority on the cores left, model cases are generated side by side
+       while the testbench builds, the slow tests start first, and mutant rows
+       build without coverage and run one test of a unit bench where one kills
+       them.
+     - .ci/run on a clean clone with an empty HOME (see the README for the
+       time).
+

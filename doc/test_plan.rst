@@ -43,23 +43,38 @@ handshake         make test-unit-sync         Traffic, source reset at every off
                                               in asynchronous reset with no clock, destination
                                               resets with words in flight, pulse events in the
                                               first destination cycles after each reset
-                                              (pulse_after_reset).
+                                              (pulse_after_reset), source resets with dst_clk
+                                              parked (pulse_reset_parked), random resets of
+                                              either side with events in flight
+                                              (pulse_reset_traffic).
 wtn_ate           make test-unit-ate          Framer, decompressor and compactor against an
                                               independent model of the framing equations: start
                                               code, shift pulse edges, mask modes, capture
                                               handshake, overrun, stopped and reset tester clock.
 wtn_diag          make test-unit-diag         Scheduling, first failing interval, buffer rows and
                                               freeze, NO_FAIL, INVALID, reads at every row and
-                                              out of range, reset with a rerun pending.
+                                              out of range, reset with a rerun pending, with
+                                              the capture buffer on its IHP macro branch and a
+                                              model of the macro, and a two-row wtn_ram_1p
+                                              against a reference array (ram_rows).
 wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_CFG transfers and
                                               COMP_STATUS capture, the SIB network and its
                                               segments, APB and network meetings, JTAG resets,
-                                              trst_n pulses of 1 to 7.8 ns (trst_pulse).
+                                              trst_n pulses of 1 to 7.8 ns (trst_pulse),
+                                              trst_n with tck parked clearing the SIB bits and
+                                              segments (trst_static).
 top level         make test-top               The LBIST, diagnosis, ATE and TAP tests below
                                               against the model.
 gate level        make gl (outside CI)        The synthesized netlist in Icarus from X: every
-                                              control output known after reset, and one
-                                              RUN_SLICE against the model.
+                                              control output known from reset to the end of
+                                              the run, one RUN_SLICE against the model, IDCODE
+                                              and two register-network reads through the TAP,
+                                              and an ATE session of 4 patterns at C = 150
+                                              started through COMP_CFG, whose ate_so care bits
+                                              are compared with the model, to its normal end.
+                                              Then wtn_sync_pulse and wtn_ate as netlists from
+                                              X with clk_tst running and parked
+                                              (dv/unit/sync/pulse_x.sh).
 ================  ==========================  ================================================
 
 Top-level tests
@@ -99,6 +114,11 @@ pats_slices      PATS 16 and 1024, SLICES 1 and 32, timing only.
 cfg_refused      Invalid configurations refused with PSLVERR and ERR = CFG.
 reset_session    System reset in mid-session, outputs during and after it, an
                  APB access in the first cycle after it.
+reset_short      A system reset of one and of two clk_sys cycles while idle:
+                 isolation and hold set by edge e1 + 2, test mode and bypass one
+                 edge after them, the release edges r + 10, r + 11 and
+                 r + 11 + RESET_HOLD, no APB completion before r + 2, PHASE
+                 LOCKOUT and a RUN refused in the lockout.
 reset_handshake  System reset in mid-handshake with the device reset together.
 regs_reset       Reset value of every register.
 regs_access      Access types and every PSLVERR case, configuration writes
@@ -255,6 +275,30 @@ ate_reset_first       A START and a STOP whose update is taken from 9 cycles
                       after a JTAG reset: one end through the abort path, no
                       shift pulse after the tester reset, REFUSED only for
                       the START.
+ate_sys_reset_20      rst_sys_n low for 20 clk_sys cycles in an ATE session of
+                      C = 4, WARMUP = 2 and 6 patterns with trains of three
+                      pulses and RESET_HOLD 5, in the start-code wait, a mask
+                      load, a warm-up, a shift with clk_tst at 32 and at
+                      24 MHz, a shift with clk_tst parked 24 cycles and one
+                      cycle before, and between the first two pulses of a
+                      capture train. qreq_n is high from the fall of rst_sys_n
+                      and changes once, dom_se is low from edge e1 + 2, test
+                      mode and bypass stay set up to r + 10, isolation and
+                      hold up to r + 11 and dom_rst_n low up to r + 27.
+                      dom_clk runs on clk_sys by the fourteenth edge with
+                      clk_tst running, by the fourth or t + 8 with clk_tst
+                      parked, and by the fourth in the capture window, and
+                      every pulse is one whole high phase of clk_sys or
+                      clk_tst. The device's qaccept_n is high from the first
+                      edge, STATUS reads LOCKOUT and a RUN_SLICE is refused
+                      until dom_rst_n rises, ate_so is 0 from the third
+                      tester edge after e1 + 1 and a start code starts
+                      nothing, and COMP_STATUS reads 0x1700 through the TAP. A
+                      RUN_SLICE of slice 7 then matches the model, and an ATE
+                      session of ate_basic unloads to the model's values.
+ate_sys_reset_2       The sweep of ate_sys_reset_20 with rst_sys_n low for two
+                      cycles, whose edges are counted on past its end.
+ate_sys_reset_1       The same sweep with rst_sys_n low for one cycle.
 net_sibs              IJTAG_ACCESS with each SIB opened and closed alone, in
                       pairs and all four: a marker shifted behind every scan
                       gives 4 bits plus 46 for each SIB open at the start of
@@ -326,14 +370,20 @@ again. The first session of a seed stays under 24,000 cycles, and below 150
 shifts a seed simulates at most 64 patterns in the model, which then steps one
 pattern at a time.
 
-Every LBIST seed has at most one disturbance, number n mod 10 of the table
-below for seed n, so that any ten seeds in a row have each of them once. The
-defect seeds 9, 29, 49 and so on always have diagnosis enabled, the others in
-about 40 percent of the draws. The outcome of a disturbance is computed by the
-generator from the model's undisturbed session and the abort table, Q-Channel,
-OTP record and reset rules. An abort or a wake abort gets one expected outcome
-for every abort edge from 3 before to 12 after the planned one, and the test
-looks up the edge it measured.
+Every LBIST seed has at most one disturbance, number n mod 17 of the table
+below for seed n, so that any 17 seeds in a row have each of them once. The
+defect seeds 9, 43, 77 and so on always have diagnosis enabled, the others in
+about 40 percent of the draws. The four diagnostic disturbances draw a defect
+with diagnosis and with the defect's capture group and chain unmasked, and a
+draw in which the model fails no slice is made again, up to six times. Below 150
+shifts they simulate at most 32 patterns in the model. The outcome of a
+disturbance is computed by the generator from the model's undisturbed session
+and the abort table, Q-Channel, OTP record, diagnosis and reset rules. An abort
+or a wake abort gets one expected outcome for every abort edge from 3 before to
+12 after the planned one, and the test looks up the edge it measured. An early
+abort gets one outcome for each edge 0 to 14 of an accepted request, of which 0
+and 1 cancel it, and one for a session that never reaches edge 0, and the test
+takes the one the Q-Channel device saw.
 
 =========================  ==========================================================
 Disturbance                Stimulus
@@ -352,6 +402,21 @@ reset                      A system reset at a random edge of the session, then 
 locked                     A write to a CFG register or ATE_MASK while BUSY.
 defect                     The stuck-at or slow-to-rise testbench defect, from edge 3
                            to x0 of each session.
+early_abort                An ABORT in the fetch, in the quiesce before the device
+                           answers (which then accepts or denies), in the denial
+                           wait, or completing from 4 edges before to 2 after edge 0.
+pready_hold                otp_pready held low on one word of one slice's record set
+                           until the session has ended.
+exit_timeout               CFG_QTIMEOUT of 64 to 399 cycles, and the device's exit
+                           answer held back until 12 to 67 cycles after it has passed.
+diag_abort                 An ABORT in the diagnostic session.
+diag_wake                  QACTIVE raised in the diagnostic session with WAKE_ABORT
+                           set.
+diag_otp                   One word of an interval record of the diagnostic session
+                           bad on every attempt (PSLVERR or a corrupt word), or its
+                           otp_pready held.
+diag_reset                 A system reset in the diagnostic session or, in one draw
+                           of five, while it is scheduled.
 =========================  ==========================================================
 
 =================  ==============================================================
@@ -370,16 +435,52 @@ random_lbist_<n>   PREDICT at the command against the model. At the end PREDICT,
                    edges, STATUS and the cleared registers. A failing slice
                    with diagnosis enabled is followed into its diagnostic
                    session: PREDICT, CYCLES, timeline, DIAG, IRQ_STATUS and all
-                   capture buffer rows against the model.
+                   capture buffer rows against the model. An early abort that
+                   cancels the request ends with CYCLES = 2 and no domain output
+                   changed, and one before any accept ends with PREDICT and
+                   CYCLES 0 and no request after the ABORT, both with DONE and
+                   ABORTED. A held OTP transfer leaves OTP_OPEN without READY
+                   after the session, a RUN refused without a change of ERR, and
+                   READY once the transfer is released. An exit timeout leaves
+                   ERR clear 6 cycles before CFG_QTIMEOUT has passed since E,
+                   and 8 cycles after it QTIMEOUT, FAULT.INF, fault_inf and
+                   IRQ_STATUS.ERR are set with BUSY in PHASE RELEASE. PASS is
+                   not judged after an exit timeout. A disturbed diagnostic
+                   session is checked for PREDICT, CYCLES, the timeline,
+                   isolation within 24 cycles of an abort, STATUS, DIAG, ERR,
+                   IRQ_STATUS, FAULT and every buffer row against the model,
+                   with DIAG.VALID only when the failing interval's last shift
+                   comes before x0. A system reset in or before it is followed
+                   by the reset checks, no quiesce and no OTP read for 1,000
+                   cycles, and a buffer that reads 0.
 random_ate_<n>     One session of gen_ate_case.py with a random CFG_CAPTURE,
                    CHAIN_LEN, WARMUP, K from K_MIN to K_MIN + 16, 2 to 6
                    patterns, pattern mask words of every mode, a random static
-                   ATE_MASK and random cubes, with clk_tst between 24 and 32 MHz
-                   and parked once at a random stream line, checked as in
-                   ate_session_basic.
+                   ATE_MASK and random cubes, with clk_tst between 24 and
+                   32 MHz. Seed n takes end cause n mod 7. Cause 0 parks
+                   clk_tst once at a random stream line and runs the session to
+                   its end, checked as in ate_session_basic. The others are
+                   ABORT, STOP, QACTIVE with WAKE_ABORT, a tester reset, a JTAG
+                   reset or a system reset in the start-code wait, a mask load,
+                   a warm-up, a shift or a capture window, at least 16 stream
+                   lines before the last shift of the final period, with
+                   clk_tst running, parked 24 clk_sys cycles before the cause
+                   or stopping 0 to 20 cycles after it. ate_so is compared on
+                   every care bit up to the cause. An end through the abort
+                   path is checked for the exit timeline from x0, x0 from a + 2
+                   (and at most a + 12 for ABORT and QACTIVE), isolation
+                   released within 24 cycles of a, STATUS, COMP_STATUS with the
+                   model's K_MIN, ERR, FAULT, CYCLES against the port count and
+                   no quiesce in the 600 cycles after, and a tester reset also
+                   for ate_so 0 from its third tester edge. A system reset is
+                   checked edge by edge against the Resets section, then for
+                   the release edges, STATUS, COMP_STATUS, the cleared
+                   registers, CFG_CAPTURE and ATE_MASK at their reset values,
+                   and no quiesce. The whole session then runs again and is
+                   checked as in ate_session_basic.
 =================  ==============================================================
 
-make test-top runs seeds 1 to 20 of random_lbist and 1 to 4 of random_ate.
+make test-top runs seeds 1 to 20 of random_lbist and 1 to 8 of random_ate.
 make test-top-random SEEDS=n ATE_SEEDS=m runs seeds 1 to n and 1 to m.
 
 Cover points
@@ -437,8 +538,8 @@ exclusion without a reason or without a matching line fails the check, as
 does missing or unreadable coverage data. A miss listed in dv/known_issues.txt
 as "coverage <check>" is reported as known and does not fail the run. No
 point is excluded at present: the asynchronous-reset branches are reached by
-the tests, and the IHP macro branch of wtn_ram_1p is not compiled without
-WTN_IHP_MACROS, so it has no points.
+the tests, and the IHP macro branch of wtn_ram_1p is compiled only in the
+wtn_diag unit bench, where the tests reach it.
 
 capture_trains reaches the capture trains of 1 to 4 pulses and the group
 masks 0 to 14. GROUP_MASK 0xF is refused by RUN, and capture_ate_masked
@@ -536,12 +637,21 @@ wtn_fv_clk_mux slow    As above.                             clk_tst half period
                                                              tester reset only at power-up.
 wtn_fv_clk_mux         As above.                             As above, tester reset free.       proved
 tester_reset_slow
-wtn_fv_sync_pulse      Never more destination pulses than    Clock periods within 3:1 of each   proved
-                       source pulses, at most two in         other. Source pulses spaced by at
-                       flight, the oldest delivered within   least two destination edges.
-                       24 steps, also an event sent just     Destination resets at any time
-                       after a destination reset.            with no event sent during one.
-                                                             Source reset at power-up only.
+wtn_fv_sync_pulse      No pulse without an event             Clock periods within 3:1 of each   proved
+                       outstanding, so no reset of either    other, dst_clk also parked low
+                       side reads as one. Every event sent   for any time. Resets of either
+                       outside a reset delivered by the      side at any edge, a source reset
+                       sixth destination edge and never      at least three destination edges
+                       masked. Every flop equal to that of   after the last event. Events
+                       a second copy from another start      spaced by two destination edges,
+                       from the third destination edge       and by four after the first
+                       after the second source edge of the   source edge out of a source
+                       power-up reset.                       reset.
+wtn_fv_sync_pulse      Cover: events sent during the         As above, 60 steps.                reached
+cover                  source-reset hold and in the first
+                       destination cycle after a
+                       destination reset delivered, and a
+                       masked event.
 wtn_fv_tap             State equal to a reference 1149.1     tck free, trst_n asserted at       proved
                        controller from the testbench         power-up and free afterwards.
                        package, tap_reset in
@@ -591,14 +701,14 @@ wtn_fv_mask            Two wtn_misr copies behind one        Mask loads, unload 
 
 Every property also runs in Verilator as concurrent SVA in the unit's bound
 checker: a_delivered_word, a_delivered_once and a_request_taken in
-wtn_sync_chk (make test-unit-sync), a_pulse_has_source and a_pulse_not_lost in
-wtn_sync_pulse_chk (make test-unit-tap and test-unit-ate, where wtn_sync_pulse
-is instantiated), a_latches_exclusive_sys, a_latches_exclusive_tst and
+wtn_sync_chk (make test-unit-sync), a_pulse_has_source, a_pulse_not_lost and
+a_pulse_known in wtn_sync_pulse_chk (make test-unit-sync, test-unit-ate and the
+top-level tests; a_pulse_known can fail only in a four-valued simulator), a_latches_exclusive_sys, a_latches_exclusive_tst and
 a_returns_to_sys in wtn_occ_chk (make test-unit-occ), and a_state_next,
 a_tdo_en_shift and a_trst_clears in wtn_tap_chk (make test-unit-tap). The
 simulation twins bound time in cycles of one clock rather than in solver
-steps, and the pulse twin counts a pulse lost at a reset once, so it catches
-only a second loss.
+steps, and the pulse twin works at its ports, so it cannot tell a pulse from
+an event lost at a reset that it replaces.
 
 The proofs wtn_fv_occ train, wtn_fv_qch, wtn_fv_seq_abort and wtn_fv_mask have
 one clock, so a step there is one clk_sys edge. wtn_fv_occ train replaces the
@@ -652,8 +762,10 @@ wtn_fv_clk_mux         edge_count never counts                     a_back_to_a
 wtn_fv_sync_handshake  take only while delivering                  a_delivered_in_time
 wtn_fv_sync_handshake  busy forced to 1 in a destination reset     c_delivered_after_dst_reset
                        (the earlier design)                        not reached
-wtn_fv_sync_pulse      dst_pulse on the toggle level               a_pulses_in_flight
-wtn_fv_sync_pulse      dst_armed never fills                       a_pulses_in_flight
+wtn_fv_sync_pulse      output not masked by the synchronized       a_pulse_has_source
+                       source reset
+wtn_fv_sync_pulse      catch flop without its asynchronous set     a_state_known
+wtn_fv_sync_pulse      synchronizer not reset                      a_state_known
 wtn_fv_tap             Exit2-DR with tms 0 goes to Pause-DR        a_state_table
 wtn_fv_occ train       together trains start at train cycle 0      a_train_pulse
 wtn_fv_occ train       masked groups kept on                       a_train_pulse
@@ -677,18 +789,30 @@ longer masked by their own side of the mux, and QUIET_EDGES of 1. A solver step
 is the finest time in the proof, and an enable that changes at a clk_sys edge
 changes in the same step as the clock, so a glitch shorter than a step cannot
 be seen. At clk_tst periods of 2 to 2.67 clk_sys periods QUIET_EDGES of 1 did
-not shorten a level, and wtn_fv_clk_mux catches it as overlapping gates.
+not shorten a level, and wtn_fv_clk_mux catches it as overlapping gates. A
+toggle of wtn_sync_pulse cleared in the same source edge as the catch was not
+caught by wtn_fv_sync_pulse, because the proof has no metastability, so the
+one-cycle lead of the catch is argued, not proved.
 
 Mutants
 -------
 
-dv/mutants/mutants.tsv lists 30 one-line RTL mutants, deliberate test bugs that
-are applied only to a copy of rtl/ by make mutants, with the test that must
-catch each. The lines were drawn with shuf from each unit, half of them in
-control logic, and the fault comes from a fixed operator list in
-scripts/mutants.py. One row is waived as equivalent, with the reason in the
-table, and one is proved equivalent by eqy. A row whose line was removed from the RTL leaves the table, and a new
-row is drawn for its unit.
+dv/mutants/mutants.tsv lists one-line RTL mutants, deliberate test bugs that
+make mutants applies only to a copy of rtl/, each with the test that must catch
+it. Every RTL file of more than 40 lines has at least three rows. The first 30
+were drawn with shuf from each unit, half of them in control logic, and the
+later ones with shuf from each file, on lines that decide control flow, counts,
+compares, resets or clock enables (scripts/mutants.py fill). The fault comes
+from a fixed operator list in scripts/mutants.py. The interfaces (rtl/*_if.sv)
+hold declarations only and have no rows. Each row names the shortest test that
+kills it, a single test of a unit bench where one reaches the line
+(unit-<bench>:<test>) and a top-level test otherwise. A failing test, checker
+or cycle watchdog kills a row, but a build error or a wall-clock time-out does
+not. An equivalent row is proved equivalent by eqy where eqy can decide it, and
+is waived with its reason in the table otherwise. A row whose line was removed
+from the RTL, or whose mutant does not build under lint, leaves the table, and
+a new row is drawn for its file. Eight rows are waived or proved equivalent,
+above the one in twenty that the requirements allow.
 
 Not covered yet
 ---------------
