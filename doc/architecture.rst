@@ -285,7 +285,9 @@ wtn_occ_if
 wtn_ate_if
   cfg is held by wtn_seq from the accept until after ended, and the tester
   domain reads it as quasi-static. wtn_ate arms the framer on a rise of entered
-  and resets it on ended. running is a level, and capture_req, done and overrun
+  and resets it on ended, and on a system reset through a tester-domain copy of
+  the synchronized system reset caught asynchronously, because a system reset
+  sends no ended. running is a level, and capture_req, done and overrun
   are one-cycle clk_sys strobes, all dropped while tst_reset is high. The
   capture request leaves the framer at the tester edge of the period's last
   shift pulse, and wtn_seq samples capture_req at the fifth or sixth clk_sys edge
@@ -374,8 +376,12 @@ The design differs from the plan in these points. The reasons are the cases in
 * The capture buffer reads through a row register and five data registers,
   because 750 words do not fit the 12-bit APB window next to the registers.
 * A system reset takes effect on the outputs within three clk_sys edges, through
-  the reset synchronizer, except pready and the OTP master's select and enable,
-  which follow rst_sys_n at once. The plan gave no latency.
+  the reset synchronizer, except pready, the OTP master's select and enable and
+  qreq_n, which follow rst_sys_n at once. Flops set by rst_sys_n hold them until
+  the synchronized reset has taken over, also after a reset of one cycle that is
+  over before the synchronizer passes it on. qreq_n must not fall back to a
+  request that a device reset with rst_sys_n would then see withdrawn. The plan
+  gave no latency.
 * rst_tst_n must be asserted with rst_sys_n at power-up, so that a tester half
   that powers up selected cannot hold the clock mux on a parked clk_tst.
 * CHAIN_LEN must cover the domain's longest chain for a slice's signature to be
