@@ -973,9 +973,9 @@ counting through a system reset. The values are:
 
 Let r be the first edge at which rst_sys_n is sampled 1.
 dom_mem_bypass and dom_test_mode are cleared at edge r + 10, dom_iso_en and
-dom_hold_en at edge r + 11, and dom_rst_n is set at edge r + 11 + RESET_HOLD at
-its reset value 16. APB
-transfers complete again from edge r + 2. Commands are refused (PHASE = LOCKOUT)
+dom_hold_en at edge r + 11, and dom_rst_n is set at edge r + 11 + RESET_HOLD,
+with RESET_HOLD at its reset value 16. APB transfers complete again from edge
+r + 2. Commands are refused (PHASE = LOCKOUT)
 until dom_rst_n has been set, the synchronized qaccept_n is 1 and the
 synchronized qdeny is 0. All registers take their reset values.
 
@@ -989,8 +989,8 @@ reset during the wait tears the word, which is then not delivered.
 A system reset also resets the ATE framer, the decompressor and the compactor.
 The system domain's synchronized reset is caught asynchronously in the tester
 domain and passed on through two clk_tst stages, so ate_so is 0 from the third
-clk_tst edge after edge e1 + 1, where e1 is the first clk_sys edge that samples
-rst_sys_n low, and with clk_tst parked from the third edge after it restarts.
+clk_tst edge after edge e1 + 1, and with clk_tst parked from the third edge
+after it restarts.
 The framer leaves this reset at the fourth clk_tst edge after the system
 domain's synchronized reset ends, and is armed by the next ENTERED as after a
 tester reset. A system reset never reaches the framer as an 'ended' event or a
