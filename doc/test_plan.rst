@@ -814,6 +814,17 @@ from the RTL, or whose mutant does not build under lint, leaves the table, and
 a new row is drawn for its file. Eight rows are waived or proved equivalent,
 above the one in twenty that the requirements allow.
 
+make mutants builds each mutant copy without coverage counting, through ccache
+and with the C++ compiled at -O0 (MUTANT_OPT_FAST), and runs MUTANT_WORKERS rows
+side by side with MUTANT_JOBS make jobs each. A row counts as killed only when
+the test's own log shows a bench, checker or cycle-watchdog failure, so a
+time-out or a crash is never a kill. The runner prints each row's build and
+test time. The ATE unit bench takes the decompressor phase shifter from the
+constant tables of the documentation, so an error in the RTL table is caught
+there. The misr unit bench still takes the PRPG shifter and space-compactor
+tables from the RTL package, so only the model-based top-level tests catch an
+error in those tables.
+
 Not covered yet
 ---------------
 

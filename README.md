@@ -50,12 +50,20 @@ written by hand. The specification is doc/interface.rst.
 | Diagnosis: diagnostic session, first failing interval, 160 x 150 capture buffer | built, unit and top-level tests |
 | TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
+| Launch-on-shift (second release) | not built |
+| Staggered chain-group shift (second release) | not built |
+| Per-slice control and observation test points (second release) | not built |
+| PRPG shared with the decompressor (second release) | not built |
+| Memory BIST (second release) | not built |
 
-This is release 1.0. Every feature of the requirements is built and tested at
-the top level, every limit of the specification is met, no known data
-corruption or hang remains, and on the released RTL .ci/run, make synth, make
-gl and make pnr pass, make pnr in a clean build folder from synthesis to the
-routed check (see Synthesis and layout).
+The features of release 1.0 are built and tested at the top level, and every
+limit of the specification is met. The RTL at this commit is not a release,
+because make pnr has not been run on it. A review of release 1.0 found that the
+netlist its layout was built from had no path from the TAP to the system
+domain, so that layout had no working ATE session and no register-network
+access (design review R30), and that a system reset during an ATE session hung
+the next ATE session (R26). Both are fixed here, and make synth and make gl pass
+on this RTL. The second release's five features are not built yet.
 
 ## Layout
 
@@ -87,10 +95,17 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
-On a clean clone with an empty HOME and 8 cores, .ci/run took 51 minutes
-(466 passed, 0 failed) while a layout ran on 4 of the cores, above the aim of
-30 minutes. make mutants and make test-top are the longest suites, so
-make ci starts them first.
+make ci starts every suite at once, each with two jobs, and runs the mutants at
+a lower priority on the cores the others leave, with as many rows side by side
+as the cores and memory allow. On a clean clone with an empty HOME and 8 cores,
+with no other work on the machine but one mutant row run by hand, .ci/run took
+24 minutes 39 seconds (101 minutes of CPU time), within the aim of 30 minutes.
+That run counted 526 passed, 2 failed: one mutant row whose RTL line had been
+removed, which left the table before this commit, and the mutants step it
+failed. The replacement row was killed when run alone. make mutants, run again
+alone on a clean clone of this commit, gave 73 passed, 0 failed and 5 waived in
+6 minutes with 4 workers. The whole .ci/run has not been repeated on this
+commit.
 
 ## Measured results
 
@@ -112,13 +127,14 @@ Every figure below was measured by the make target named with it.
 | Launch-on-capture transition coverage, 8,192 patterns | 89.99% | at least 85% | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
-| Constrained-random sessions against the model, 20 LBIST and 4 ATE seeds | 24 of 24 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*) |
+| Constrained-random sessions against the model, 20 LBIST and 8 ATE seeds | 28 of 28 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*) |
+| System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.6% | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.7% | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.8% | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.4% | at least 90% | make coverage |
 | Cover statements of the test plan hit | 50 of 50 | every one | make coverage |
-| Formal proofs and covers | 15 proved (13 unbounded, 2 bounded), 1 cover reached | all proved or reached | make formal |
-| Mutants killed, proved equivalent by eqy, or waived (at most 2 waived) | 28 killed, 1 equivalent, 1 waived | 30 of 30 | make mutants |
+| Formal proofs and covers | 15 proved (13 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by eqy, or waived, every RTL file of more than 40 lines with at least three | 70 killed, 3 proved equivalent, 5 waived, of 78 | every row, at most one in twenty waived or equivalent (not met, see known issues) | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -134,9 +150,10 @@ does not reach an abort at a slice boundary. The others are unbounded. The
 STOP figure of the ATE row is counted from the first clk_sys edge after the tck
 edge that takes the update, one or two edges earlier than the specification's
 edge a, so against the specification it is at most 23.
-Outside CI, 200 LBIST seeds and 40 ATE seeds of make test-top-random passed
-except LBIST seed 142, whose failure was in the testbench monitor (see known
-issues).
+Outside CI, make test-top-random SEEDS=200 ATE_SEEDS=40 passed 239 of 240
+seeds. The one failure, ATE seed 18, was a bound checker that judged the
+clock-stop force one edge late (design review R33). With the checker corrected
+seed 18 passes, and the other 239 seeds were not run again after that change.
 
 ## Synthesis and layout
 
@@ -160,12 +177,18 @@ None of these targets is part of CI.
 
 | Figure (make synth on the current RTL) | Value |
 |---|---|
-| Cells after synthesis, RAM macros included | 24,483 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 641,534 um2 |
-| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 4.33 / 5.71 ns |
-| Setup slack, clk_tst, slow / fast | 14.91 / 15.33 ns |
-| Setup slack, tck, slow / fast | 29.86 / 30.68 ns |
-| Setup slack, clk_mux_sys and clk_mux_tst, slow | 9.71 and 20.56 ns |
+| Cells after synthesis, RAM macros included | 35,492 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 790,956 um2 |
+| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 4.34 / 5.46 ns |
+| Setup slack, clk_tst, slow / fast | 14.83 / 15.30 ns |
+| Setup slack, tck, slow / fast | 29.56 / 30.55 ns |
+| Setup slack, clk_mux_sys and clk_mux_tst, slow | 9.79 and 20.59 ns |
+
+Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
+netlist lacked: the hierarchical read of the layout flow tied the register
+file's JTAG reset, ATE request and COMP_CFG outputs to unknown values (design
+review R30), so synthesis removed the ATE session and the paths that depend on
+COMP_CFG. make elab now reads the design that way too and fails on such a net.
 
 No path fails setup at 64, 32 or 16 MHz before placement. Hold is not
 meaningful before clock tree synthesis, where the RAM macros' hold time gives
@@ -173,16 +196,24 @@ meaningful before clock tree synthesis, where the RAM macros' hold time gives
 placement.
 
 make gl runs the synthesized netlist in Icarus, started from X, with the
-kit's functional RAM model. On the current RTL it leaves reset with every
-control output known and runs a RUN_SLICE of 32 patterns at chain length 12
-whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the reference
-model's (36 passed, 0 failed).
+kit's functional RAM model, and checks every control output for unknown values
+from the end of reset to the end of the run. It reads IDCODE and two registers
+through the TAP and its register network, runs a RUN_SLICE of 32 patterns at
+chain length 12 whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the
+reference model's, and an ATE session of 4 patterns at chain length 150,
+started through COMP_CFG, whose 5,880 ate_so care bits equal the model's
+compacted values. On the current RTL it gives 99 passed, 0 failed. It then runs
+wtn_sync_pulse and wtn_ate alone as netlists from X with clk_tst running and
+parked (8 passed, 0 failed).
 
-make pnr passes on the current RTL: every net routed, no router DRC violation,
-no antenna violation, and setup, hold, recovery and removal met at both
-corners. Detailed routing ended with no violation after its fifth pass.
+make pnr has not been run on the current RTL. The figures below are those of
+release 1.0's RTL, whose netlist lacked the logic named above, so they do not
+stand for the current design, which has about 11,000 more cells. On that RTL
+make pnr passed: every net routed, no router DRC violation, no antenna
+violation, and setup, hold, recovery and removal met at both corners. Detailed
+routing ended with no violation after its fifth pass.
 
-| Figure (make pnr, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
+| Figure (make pnr on release 1.0's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
 |---|---|---|---|---|---|
 | Setup slack, ns | 2.84 / 4.81 | 14.98 / 15.36 | 29.86 / 30.67 | 5.71 / 8.93 | 17.97 / 20.30 |
 | Hold slack, ns | 0.31 / 0.13 | 0.52 / 0.15 | 0.58 / 0.24 | 1.48 / 0.04 | 1.63 / 0.43 |
@@ -207,13 +238,14 @@ routed design is checked against the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- wtn_sync_pulse has no reset on its toggle, synchronizer and edge detect, so that no reset of either side reads as an event. In two-state simulation and in silicon it settles within three destination edges, but a four-valued simulation started from X keeps it unknown until its first event.
-- A single-edge system reset at power-up leaves dom_test_mode and dom_mem_bypass unknown in a four-valued simulation until r + 10, because in reset they follow isolation.
+- make pnr has not been run on the current RTL, which has about 11,000 more cells than the layout of release 1.0 (design review R30), so the block is not a release. The layout is the next step.
+- A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
+- A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
+- After a source reset of wtn_sync_pulse a second event must wait for the fourth destination edge after the first source edge out of the reset, or the two toggles cancel. The ATE never sends two events in that time. This is reasoned, not tested.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
-- The constrained-random tests draw no ABORT before edge 3, no disturbance during a diagnostic session, no PREADY hold, no exit timeout, and only the clock stop in ATE sessions. Each slice's signature is checked through FAIL_MAP and the final MISR.
-- The monitor expects dom_clk free-running from the fourth edge of a system reset. The specification allows up to the fourteenth when the clock mux was on clk_tst, and no test resets the system during an ATE session.
-- .ci/run took 51 minutes on the last local run, above the aim of 30, with a layout on 4 of the 8 cores. make mutants (50 minutes there) and make test-top (42 minutes) are the long poles. The capture-train, ATE-end and constrained-random tests added about 40 model cases, which a clean clone generates from scratch.
+- The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
+- make mutants has eight of its 78 rows waived or proved equivalent by eqy, above the one in twenty that the requirements allow. Rows 25, 47 and 54 widen loops whose extra pass writes nothing (proved by eqy), rows 20, 41, 83 and 87 change a value that is never read where it differs, and row 78 changes a sink that has no reader, each with its reason in dv/mutants/mutants.tsv. The draw is random and no test can kill such a row, so the budget is unmet rather than met by drawing again.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
