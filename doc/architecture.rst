@@ -255,7 +255,10 @@ wtn_mask_if
 wtn_occ_if
   func sampled at e makes every group clock free-running from e+1. shift
   sampled at e gives one pulse on every group at e+1. capture sampled at e
-  starts the train, whose cycle t pulses at e+1+t. stop sampled at e allows no
+  starts the train, whose cycle t pulses at e+1+t. With CFG_CAPTURE.LAUNCH set
+  the train is one cycle with every unmasked group, and wtn_seq raises capture
+  in the cycle that ends at the launch edge a, so the one pulse is at a+1.
+  stop sampled at e allows no
   further clk_sys pulse from e+1 on, and wins over a shift sampled at the same
   edge. These four act while on_sys is high, and stop does not act on tester
   pulses. Each group enable is registered on its own clock and masked by its
@@ -357,6 +360,23 @@ wtn_net (inside wtn_acc)
   registers per cycle, and at most one of the two ports strobes diag.read per
   cycle, with read_word of that port. A command waiting at the port locks the
   configuration registers for both ports.
+
+Launch-on-shift
+---------------
+
+Launch-on-shift reuses the capture path of launch-on-capture. The package
+gives each LBIST window its train length, window length and the window step of
+the first train cycle (SE_SETTLE in LOC, 0 in LOS), and wtn_seq latches the
+three at the accept of a RUN, so a window's steps, the dom_se rise and PREDICT
+come from the same values. wtn_occ builds a one-cycle train with every unmasked
+group from the same configuration. ATE windows and K_MIN keep the LOC functions
+whatever LAUNCH holds, and wtn_seq_cmd refuses an ATE start with LAUNCH set, so
+wtn_occ never sees launch set in an ATE session. The checks at RUN are in
+wtn_seq_predict, which refuses LAUNCH with STAGGER.
+
+The abort path needs nothing new. x0 clears dom_se and stops the clock
+controller in the same cycle as in LOC, so a capture pulse is issued only when
+x0 is later than the launch edge, and a pulse once enabled completes.
 
 Changes to the plan
 -------------------

@@ -174,7 +174,13 @@ Bits     Field         Description
 [15:12]  PULSES3       Pulses of group 3. Reset 2.
 [19:16]  GROUP_MASK    Bit g set: group g gets no capture pulse. 0xF is refused.
 [20]     STAGGER       0: groups pulse together. 1: one group after another.
+[21]     LAUNCH        0: launch-on-capture (LOC). 1: launch-on-shift (LOS). Reset 0.
 =======  ============  ==========================================================
+
+LAUNCH selects the launch of LBIST sessions. In LOS every unmasked group takes
+one capture pulse one period after the last shift (see Timeline), and PULSES
+and STAGGER do not set the train. The PULSES fields are checked at RUN whatever
+LAUNCH holds. ATE sessions are always launch-on-capture and refuse LAUNCH = 1.
 
 CFG_QCH
 ^^^^^^^
@@ -346,6 +352,8 @@ A configuration is invalid when any of these holds:
 * MODE is 2 or 3, CHAIN_LEN is 0 or above 150, PATS is below 16, above 1024 or
   not a multiple of 16, or, in KEYON mode, SLICES is 0 or above 32.
 * A PULSES field is 0 or above 4, or GROUP_MASK is 0xF.
+* LAUNCH and STAGGER are both 1. Staggered groups cannot all launch on the one
+  last shift edge.
 * RESET_HOLD, CFG_QTIMEOUT or PREADY_TIMEOUT is 0.
 * KEYON with SLICES above 1 and a slice length (P+1)C + PW + 4 below the
   prefetch budget (RETRIES+1) x 11 x (PREADY_TIMEOUT+2) + 16, with RETRIES and
@@ -381,16 +389,17 @@ IRQ_STATUS.DONE is set. E is the session's measured length. It equals the number
 of clk_sys edges from qaccept_n falling at the port to qreq_n rising at the
 port, counting edge 0 and not edge E.
 
-With N slices, P patterns, C = CHAIN_LEN, T the capture train length and
-W = T + 4,
+With N slices, P patterns, C = CHAIN_LEN, T the capture train length and W
+the capture window, W = T + 4 in LOC and W = T + 2 = 3 in LOS, where T = 1,
 
     PREDICT = K_enter + N x ((P+1) x C + P x W + K_slice) + K_exit
 
-with K_enter = 5, K_slice = 4 and K_exit = 11 + RESET_HOLD. T is the largest
-PULSES value over the unmasked groups when they pulse together, and the sum of
+with K_enter = 5, K_slice = 4 and K_exit = 11 + RESET_HOLD. In LOC T is the
+largest PULSES value over the unmasked groups when they pulse together, and the sum of
 PULSES over the unmasked groups when they are staggered. At reset values one
 slice of 256 patterns at C = 150 and W = 6 gives PREDICT = 40,122 and a KEYON
 session of 32 such slices gives 1,282,912. The limits are 40,200 and 1,290,000.
+In LOS (W = 3) the same slice gives 39,354 and the same KEYON session 1,258,336.
 
 Every LBIST session ends with CYCLES equal to PREDICT. An undisturbed session
 ends at the value written when RUN was accepted. An abort or an error stop
@@ -413,17 +422,32 @@ For a slice whose load is at edge s:
 
 * Shift window w (w = 0 to P) has a dom_clk pulse on every group at edges
   s + w(C+W) + 1 to s + w(C+W) + C. Window 0 only loads, window P only unloads.
-* After window w (w = 0 to P-1), with a its last shift edge: dom_se is cleared
-  at edge a, edges a+1 and a+2 carry no pulse, capture train cycle t (t = 0 to
-  T-1) is at edge a+3+t, dom_se is set at edge a+2+T, and edges a+3+T and a+4+T
-  carry no pulse. The next shift is at a+W+1.
-* In train cycle t, when the groups pulse together, unmasked group g pulses if
+* LOC (LAUNCH = 0). After window w (w = 0 to P-1), with a its last shift edge:
+  dom_se is cleared at edge a, edges a+1 and a+2 carry no pulse, capture train
+  cycle t (t = 0 to T-1) is at edge a+3+t, dom_se is set at edge a+2+T, and
+  edges a+3+T and a+4+T carry no pulse. The next shift is at a+W+1.
+* LOS (LAUNCH = 1). After window w (w = 0 to P-1), the last shift edge a of the
+  window is the launch. dom_se is cleared at edge a, every unmasked group takes
+  one capture pulse at edge a+1, dom_se is set at edge a+1, edges a+2 and a+3
+  carry no pulse, and the next shift is at a+4 = a+W+1. Masked groups get no
+  capture pulse. Every group, masked or not, shifts at a.
+* In LOC train cycle t, when the groups pulse together, unmasked group g pulses if
   t >= T - n_g, so the trains end together. When they are staggered, the
   unmasked groups pulse in the order 0, 1, 2, 3, each for n_g consecutive
   cycles. Masked groups get no capture pulse.
 * e_last = s + (P+1)C + PW is the slice's last shift edge. The next slice's load
   is at s + (P+1)C + PW + K_slice. dom_se stays set across the boundary and no
   dom_clk pulses between e_last and that load.
+
+Launch-on-shift integration rule. In LOS dom_se falls at the launch edge a and
+the domain captures at a+1, so the fall of dom_se must reach every scan-enable
+input of the domain within one clk_sys period: a single-cycle path from the
+dom_se port through the domain's scan-enable tree to the capture edge, where LOC
+leaves it two settle cycles. Its rise at a+1 has three cycles to the next
+shift. The block's constraints time dom_se as a single-cycle output against
+every dom_clk port, in LOC and LOS alike, with no multicycle exception. The
+domain's scan-enable tree is the integrator's to time. A domain whose tree
+cannot meet one period may not set LAUNCH.
 
 The exit starts at edge x0, which is the boundary after the last slice for an
 undisturbed session:
@@ -531,6 +555,14 @@ phase (limit 24), including between the launch and capture pulses, because nothi
 programmable is on that path. A pulse already enabled completes, so no dom_clk
 pulse is ever shorter than a clk_sys period, and dom_se is low for two edges
 before dom_rst_n is asserted.
+
+In LOS the launch is the last shift edge a and the capture is at a+1. An exit
+or abort whose x0 falls in a LOS window clears dom_se at x0, whatever the window
+would have set at that edge, so the domain reset at x0+2 is always seen with
+dom_se low. With x0 = a the shift pulse at a completes, its unload is not
+taken, and no capture pulse follows. With x0 = a+1 the capture pulse at a+1,
+enabled at a, completes. From x0 = a+2 on no further pulse is due before the
+exit's reset pulses at x0+3.
 
 QACTIVE with WAKE_ABORT set acts as an ABORT at edge a = max(k+1, 2), where k is
 the first edge at which the first QACTIVE synchronizer stage samples 1 during
@@ -682,8 +714,9 @@ otherwise ignored, START included. An update with START set and STOP clear is
 a start request. It is refused, with COMP_STATUS.REFUSED set, while STATUS.BUSY
 or STATUS.DIAG_PENDING is set, during the reset lockout, while an OTP transfer
 is open, when CHAIN_LEN is 0 or above 150 or PATTERNS is 0, when a PULSES field of
-CFG_CAPTURE is 0 or above 4, and when K is below K_MIN, which also sets
-COMP_STATUS.K_SMALL. GROUP_MASK 0xF is accepted in an ATE session, whose capture
+CFG_CAPTURE is 0 or above 4, when CFG_CAPTURE.LAUNCH is 1, because the tester
+shift clock cannot launch at speed across a clock-mux switch, and when K is
+below K_MIN, which also sets COMP_STATUS.K_SMALL. GROUP_MASK 0xF is accepted in an ATE session, whose capture
 windows then carry no pulse. A refusal changes nothing else.
 
 A refused request sets REFUSED and writes K_SMALL with whether its K was below
@@ -801,7 +834,8 @@ Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, no
 * Capture. The framer requests a capture from the system domain after the last
   shift pulse. The clock controller switches dom_clk to clk_sys, issues the
   CFG_CAPTURE trains with the same dom_se settling as in LBIST, switches back
-  and acknowledges. K_MIN = 20 + ceil((T + 4) / 2) holds the request and
+  and acknowledges. K_MIN = 20 + ceil((T + 4) / 2), with T the
+  launch-on-capture train of CFG_CAPTURE whatever LAUNCH holds, holds the request and
   acknowledgment synchronizers, both clock switches (up to W + 18 clk_sys
   cycles together with the capture window) and a margin of about two tester
   cycles, with clk_tst at 32 MHz. If the acknowledgment has not reached the
