@@ -33,6 +33,10 @@ package wtn_pkg;
   localparam int unsigned K_SLICE = 4;
   localparam int unsigned K_EXIT_FIXED = 11;
   localparam int unsigned SE_SETTLE = 2;
+  // launch-on-shift: one capture pulse at a+1, then LOS_SETTLE edges without pulse before the shift
+  localparam int unsigned LOS_TRAIN = 1;
+  localparam int unsigned LOS_SETTLE = 2;
+  localparam logic LAUNCH_LOC = 1'b0;
   localparam int unsigned RESET_SETTLE = 8;
   // checked by the bound checkers
   // verilator lint_off UNUSEDPARAM
@@ -167,6 +171,7 @@ package wtn_pkg;
   } cfg_session_t;
 
   typedef struct packed {
+    logic launch;
     logic stagger;
     logic [NUM_GROUPS-1:0] group_mask;
     logic [NUM_GROUPS-1:0][PULSE_W:0] pulses;
@@ -208,6 +213,7 @@ package wtn_pkg;
       mode: MODE_SLICE
   };
   localparam cfg_capture_t CFG_CAPTURE_RESET = '{
+      launch: LAUNCH_LOC,
       stagger: 1'b0,
       group_mask: '0,
       pulses: {4'd2, 4'd2, 4'd2, 4'd2}
@@ -293,7 +299,9 @@ package wtn_pkg;
     logic valid;
   } diag_t;
 
-  // capture train length T and window W = T + 2 x SE_SETTLE
+  // launch-on-capture train length T and window W = T + 2 x SE_SETTLE, whatever LAUNCH holds:
+  // ate capture windows and K_MIN use these
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [4:0] train_length(cfg_capture_t capture);
     logic [4:0] sum;
     logic [4:0] peak;
@@ -311,6 +319,21 @@ package wtn_pkg;
   function automatic logic [5:0] capture_window(cfg_capture_t capture);
     return 6'(train_length(capture)) + 6'(2 * SE_SETTLE);
   endfunction
+
+  // lbist capture train, window and the window step of the first train cycle: in launch-on-shift
+  // one pulse one period after the launch edge, T = 1 and W = T + 2
+  function automatic logic [4:0] lbist_train_length(cfg_capture_t capture);
+    return capture.launch ? 5'(LOS_TRAIN) : train_length(capture);
+  endfunction
+
+  function automatic logic [5:0] lbist_window(cfg_capture_t capture);
+    return capture.launch ? 6'(LOS_TRAIN + LOS_SETTLE) : capture_window(capture);
+  endfunction
+
+  function automatic logic [1:0] lbist_train_start(cfg_capture_t capture);
+    return capture.launch ? 2'd0 : 2'(SE_SETTLE);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // smallest ate capture window K_MIN = 20 + ceil(W / 2), in tester cycles
   // every group's train is 1 to MAX_PULSES pulses long

@@ -232,6 +232,9 @@ module wtn_regs_dump;
     capture = '0;
     capture.stagger = '1;
     field("CFG_CAPTURE_STAGGER", FIELD_W'(capture));
+    capture = '0;
+    capture.launch = '1;
+    field("CFG_CAPTURE_LAUNCH", FIELD_W'(capture));
 
     qch = '0;
     qch.retries = '1;
