@@ -187,12 +187,18 @@ module wtn_occ
   );
 
   // capture schedule
+  // In launch-on-shift every unmasked group pulses once, in the first train cycle. The sequencer
+  // strobes capture in the cycle that ends at the launch edge, so the pulse lands one period later.
+  // ATE sessions refuse launch and never take this branch.
   always_comb begin
     train_t offset;
-    train_total_cfg = train_length(capture);
+    train_total_cfg = TRAIN_W'(lbist_train_length(capture));
     offset = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (capture.stagger) begin
+      if (capture.launch) begin
+        train_first_cfg[g] = '0;
+        train_end_cfg[g]   = TRAIN_W'(LOS_TRAIN);
+      end else if (capture.stagger) begin
         train_first_cfg[g] = offset;
         train_end_cfg[g]   = offset + TRAIN_W'(capture.pulses[g]);
         if (!capture.group_mask[g]) begin

@@ -27,6 +27,9 @@ module wtn_fv_occ_train
   logic started;
   cfg_capture_t capture_cfg_last;
   logic other_sampled;
+  logic los_taken;
+  logic los_after;
+  logic stop_taken;
 
   logic train_active;
   train_t train_cycle;
@@ -58,6 +61,9 @@ module wtn_fv_occ_train
     train_active  = 1'b0;
     train_cycle   = '0;
     other_sampled = 1'b1;
+    los_taken     = 1'b0;
+    los_after     = 1'b0;
+    stop_taken    = 1'b0;
   end
 
   always_ff @(posedge clk_sys) begin
@@ -89,12 +95,15 @@ module wtn_fv_occ_train
   end
 
   // reference schedule from CFG_CAPTURE
+  // In launch-on-shift PULSES and STAGGER do not shape the train, so both stay free here.
   always_comb begin
     train_t offset;
     offset = '0;
     train_length = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (!capture_cfg.group_mask[g]) begin
+      if (capture_cfg.launch) begin
+        train_length = TRAIN_W'(1);
+      end else if (!capture_cfg.group_mask[g]) begin
         if (capture_cfg.stagger) begin
           train_length = train_length + TRAIN_W'(capture_cfg.pulses[g]);
         end else if (TRAIN_W'(capture_cfg.pulses[g]) > train_length) begin
@@ -103,7 +112,10 @@ module wtn_fv_occ_train
       end
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (capture_cfg.stagger) begin
+      if (capture_cfg.launch) begin
+        group_first[g] = '0;
+        group_end[g]   = TRAIN_W'(1);
+      end else if (capture_cfg.stagger) begin
         group_first[g] = offset;
         group_end[g]   = offset + TRAIN_W'(capture_cfg.pulses[g]);
         if (!capture_cfg.group_mask[g]) offset = offset + TRAIN_W'(capture_cfg.pulses[g]);
@@ -136,6 +148,29 @@ module wtn_fv_occ_train
       if (started) begin
         a_train_pulse : assert (pulse[g] == expected[g] || (other_sampled && !train_active));
       end
+    end
+  end
+
+  // launch-on-shift, stated on its own: a taken strobe pulses exactly the unmasked groups at the
+  // next edge, the train is over one edge later, and a stop leaves no pulse behind
+  always_ff @(posedge clk_sys) begin
+    los_taken  <= !rst && !stop && capture && capture_cfg.launch;
+    los_after  <= los_taken && !rst;
+    stop_taken <= !rst && stop && capture_cfg.launch;
+  end
+
+  always_comb begin
+    if (started && los_taken) begin
+      a_los_capture : assert (pulse == ~capture_cfg.group_mask);
+    end
+    if (started && los_after && !other_sampled) begin
+      a_los_single : assert (pulse == '0);
+    end
+    if (started && los_after) begin
+      a_los_done : assert (!occ_if.train_busy);
+    end
+    if (started && stop_taken && !other_sampled) begin
+      a_los_stop : assert (pulse == '0);
     end
   end
 

@@ -40,6 +40,8 @@ module wtn_occ_chk
   logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_count;
   logic [NUM_GROUPS-1:0][PULSE_W:0] pulse_expected;
   logic [5:0] return_count;
+  cfg_capture_t capture_cfg_last;
+  logic cfg_held;
 
   // a group pulses at this clk_sys edge
   assign pulse = open_sys ? gate_enable : '0;
@@ -134,10 +136,49 @@ module wtn_occ_chk
   assert property (@(posedge clk_sys) disable iff (rst)
       sys_owned && !func && !shift && !capture && !train_busy |=> sys_enable == '0);
 
-  // exactly the programmed pulses per group in each train
+  // the schedule is loaded one edge after CFG_CAPTURE changes
+  always_ff @(posedge clk_sys) begin
+    capture_cfg_last <= capture_cfg;
+  end
+
+  assign cfg_held = capture_cfg == capture_cfg_last;
+
+  // a masked group pulses only for a shift or the functional clock
+  a_masked_quiet :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      cfg_held && !func && !shift |=> (sys_enable & capture_cfg_last.group_mask) == '0);
+
+  a_stop_ends_train :
+  assert property (@(posedge clk_sys) disable iff (rst) stop |=> !train_busy);
+
+  // launch-on-shift: one pulse on every unmasked group at the edge after the strobe is taken
+  a_los_capture_taken :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      capture_cfg.launch && capture && !stop |-> train_start);
+
+  a_los_capture_pulse :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      capture_cfg.launch && cfg_held && train_start && !func
+      |=> sys_enable == ~capture_cfg_last.group_mask);
+
+  a_los_single_pulse :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      capture_cfg.launch && train_start ##1 !func && !shift |=> sys_enable == '0);
+
+  a_los_train_ends :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      capture_cfg.launch && train_start |-> ##2 !train_busy);
+
+  // exactly the programmed pulses per group in each train, one in launch-on-shift
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      pulse_expected[g] = capture_cfg.group_mask[g] ? '0 : capture_cfg.pulses[g];
+      if (capture_cfg.group_mask[g]) begin
+        pulse_expected[g] = '0;
+      end else if (capture_cfg.launch) begin
+        pulse_expected[g] = (PULSE_W + 1)'(1);
+      end else begin
+        pulse_expected[g] = capture_cfg.pulses[g];
+      end
     end
   end
 
@@ -148,7 +189,7 @@ module wtn_occ_chk
       pulse_count <= '0;
     end else if (train_start) begin
       counting <= 1'b1;
-      remaining <= train_length(capture_cfg);
+      remaining <= capture_cfg.launch ? 5'd1 : train_length(capture_cfg);
       pulse_count <= '0;
     end else if (counting) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin

@@ -59,13 +59,15 @@ module wtn_occ_inv_chk
     assign pulse[g] = rises != rises_seen;
   end
 
-  // reference schedule from CFG_CAPTURE
+  // reference schedule from CFG_CAPTURE, one pulse per unmasked group in launch-on-shift
   always_comb begin
     train_t offset;
     offset = '0;
     train_total = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (!capture_cfg.group_mask[g]) begin
+      if (capture_cfg.launch) begin
+        train_total = TRAIN_W'(1);
+      end else if (!capture_cfg.group_mask[g]) begin
         if (capture_cfg.stagger) begin
           train_total = train_total + TRAIN_W'(capture_cfg.pulses[g]);
         end else if (TRAIN_W'(capture_cfg.pulses[g]) > train_total) begin
@@ -74,7 +76,10 @@ module wtn_occ_inv_chk
       end
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (capture_cfg.stagger) begin
+      if (capture_cfg.launch) begin
+        group_first[g] = '0;
+        group_end[g]   = TRAIN_W'(1);
+      end else if (capture_cfg.stagger) begin
         group_first[g] = offset;
         group_end[g]   = offset + TRAIN_W'(capture_cfg.pulses[g]);
         if (!capture_cfg.group_mask[g]) offset = offset + TRAIN_W'(capture_cfg.pulses[g]);

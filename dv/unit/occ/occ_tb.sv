@@ -108,6 +108,10 @@ module occ_tb;
   int unsigned trains;
   int unsigned trains_busy_seen;
 
+  // clk_sys pulses per edge, kept for the launch-on-shift tests
+  bit log_pulses;
+  bit [NUM_GROUPS-1:0] pulse_log[int];
+
   always @(posedge clk_sys) begin
     int n;
     cfg_capture_t capture;
@@ -129,11 +133,18 @@ module occ_tb;
       if (occ_if.capture && !occ_if.stop) begin
         trains++;
         train_busy_seen = 0;
-        for (int t = 0; t < train_length(capture); t++) begin
+        if (capture.launch) begin
+          // launch-on-shift: one pulse on every unmasked group at the next edge
           for (int g = 0; g < NUM_GROUPS; g++)
-          if (train_pulse(capture, g, t)) expected[g][(n+1+t)%RING] = 1;
+          if (!capture.group_mask[g]) expected[g][(n+1)%RING] = 1;
+          last_train_edge = n + 1;
+        end else begin
+          for (int t = 0; t < train_length(capture); t++) begin
+            for (int g = 0; g < NUM_GROUPS; g++)
+            if (train_pulse(capture, g, t)) expected[g][(n+1+t)%RING] = 1;
+          end
+          last_train_edge = n + train_length(capture);
         end
-        last_train_edge = n + train_length(capture);
       end
       if (occ_if.train_busy && !train_busy_seen) begin
         train_busy_seen = 1;
@@ -167,6 +178,11 @@ module occ_tb;
           observed[1][n%RING],
           observed[0][n%RING]
       );
+    if (log_pulses) begin
+      bit [NUM_GROUPS-1:0] groups;
+      for (int g = 0; g < NUM_GROUPS; g++) groups[g] = observed[g][n%RING];
+      pulse_log[n] = groups;
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       bit want;
       bit seen;
@@ -370,6 +386,82 @@ module occ_tb;
       capture_window();
     end
     shift_burst(chain_len);
+  endtask
+
+  // launch-on-shift
+  localparam int unsigned LOS_QUIET = 2;
+  localparam bit [NUM_GROUPS-1:0] ALL_GROUPS = '1;
+
+  int unsigned los_windows;
+  int unsigned los_edges_checked;
+  int unsigned los_capture_pulses;
+
+  // The capture strobe follows the last shift strobe at once, so it is sampled at the launch edge a
+  // and the next shift strobe, after quiet edges without a request, at a + quiet + 1.
+  task automatic los_window(output int launch_edge, input int unsigned quiet);
+    launch_edge = edge_count + 1;
+    occ_if.capture = 1;
+    tick();
+    occ_if.capture = 0;
+    repeat (quiet) tick();
+  endtask
+
+  task automatic expect_pulses(input int edge_index, input bit [NUM_GROUPS-1:0] want,
+                               input string what);
+    if (!pulse_log.exists(edge_index)) begin
+      error($sformatf("%s: edge %0d was not observed", what, edge_index));
+      return;
+    end
+    if (pulse_log[edge_index] != want)
+      error($sformatf(
+            "%s: groups %4b pulse at edge %0d, expected %4b",
+            what,
+            pulse_log[edge_index],
+            edge_index,
+            want
+            ));
+    los_edges_checked++;
+  endtask
+
+  // shifts up to the launch edge a, the capture pulse at a+1, then no pulse up to the next shift
+  task automatic check_los_window(input int a, input bit [NUM_GROUPS-1:0] unmasked,
+                                  input int unsigned shifts_before, input int unsigned quiet,
+                                  input int unsigned shifts_after);
+    for (int e = a - int'(shifts_before) + 1; e <= a; e++) expect_pulses(e, ALL_GROUPS, "shift");
+    expect_pulses(a + 1, unmasked, "launch-on-shift capture");
+    for (int e = a + 2; e <= a + int'(quiet) + 1; e++) expect_pulses(e, '0, "after the capture");
+    for (int e = a + int'(quiet) + 2; e <= a + int'(quiet) + 1 + int'(shifts_after); e++)
+      expect_pulses(e, ALL_GROUPS, "next shift");
+    los_windows++;
+    los_capture_pulses += $countones(unmasked);
+  endtask
+
+  task automatic run_los_windows(input int unsigned windows, input int unsigned chain_len,
+                                 input int unsigned quiet);
+    int launches[$];
+    bit [NUM_GROUPS-1:0] unmasked;
+    unmasked   = ~ctrl_if.cfg.capture.group_mask;
+    log_pulses = 1;
+    for (int w = 0; w < windows; w++) begin
+      int a;
+      shift_burst(chain_len);
+      los_window(a, quiet);
+      launches.push_back(a);
+    end
+    shift_burst(chain_len);
+    repeat (3) tick();
+    foreach (launches[w]) check_los_window(launches[w], unmasked, chain_len, quiet, chain_len);
+    log_pulses = 0;
+    pulse_log.delete();
+  endtask
+
+  task automatic report_los(input int unsigned min_windows);
+    $display("launch-on-shift windows checked %0d, edges %0d, capture pulses %0d", los_windows,
+             los_edges_checked, los_capture_pulses);
+    if (los_windows < min_windows)
+      error($sformatf(
+            "%0d launch-on-shift windows checked, expected at least %0d", los_windows, min_windows
+            ));
   endtask
 
   task automatic reset_unit(input int unsigned cycles);
@@ -1278,6 +1370,134 @@ module occ_tb;
     end
   endtask
 
+  // every group mask, with PULSES and STAGGER drawn at random, since neither shapes the train
+  task automatic test_los_mask_sweep();
+    for (int mask = 0; mask < 15; mask++) begin
+      for (int round = 0; round < 4; round++) begin
+        cfg_capture_t capture;
+        capture = random_capture();
+        capture.group_mask = 4'(mask);
+        capture.launch = 1;
+        configure(capture);
+        repeat (2) tick();
+        run_los_windows($urandom_range(1, 3), $urandom_range(1, 6), LOS_QUIET);
+        repeat ($urandom_range(0, 3)) tick();
+      end
+    end
+    report_los(15 * 4);
+  endtask
+
+  // The stop strobe is sampled at a+offset. At offset 0 (x0 = a) the sequencer drops the capture
+  // strobe, and the unit is also given both strobes together.
+  task automatic test_los_stop();
+    int unsigned cases[4];
+    for (int n = 0; n < 160; n++) begin
+      cfg_capture_t capture;
+      int a;
+      int unsigned offset;
+      int unsigned chain_len;
+      bit with_capture;
+      bit [NUM_GROUPS-1:0] unmasked;
+      capture = random_capture();
+      capture.launch = 1;
+      configure(capture);
+      unmasked = ~capture.group_mask;
+      offset = n % 4;
+      with_capture = offset != 0 || (n / 4) % 2 == 1;
+      chain_len = $urandom_range(1, 6);
+      repeat (2) tick();
+      log_pulses = 1;
+      shift_burst(chain_len);
+      a = edge_count + 1;
+      occ_if.capture = with_capture;
+      occ_if.stop = offset == 0;
+      tick();
+      occ_if.capture = 0;
+      occ_if.stop = 0;
+      if (offset > 0) begin
+        repeat (offset - 1) tick();
+        occ_if.stop = 1;
+        tick();
+        occ_if.stop = 0;
+      end
+      repeat (8) tick();
+      for (int e = a - int'(chain_len) + 1; e <= a; e++) expect_pulses(e, ALL_GROUPS, "shift");
+      expect_pulses(a + 1, offset == 0 ? '0 : unmasked, $sformatf("stop at a+%0d", offset));
+      for (int e = a + 2; e <= a + 6; e++)
+      expect_pulses(e, '0, $sformatf("stop at a+%0d, after the capture", offset));
+      cases[offset]++;
+      log_pulses = 0;
+      pulse_log.delete();
+
+      // the next window is whole again
+      run_los_windows(1, $urandom_range(1, 4), LOS_QUIET);
+      repeat ($urandom_range(0, 3)) tick();
+    end
+    $display("stop at a, a+1, a+2, a+3: %0d %0d %0d %0d", cases[0], cases[1], cases[2], cases[3]);
+    report_los(160);
+  endtask
+
+  // the capture strobe right after the last shift strobe and the next shift at the launch-on-shift
+  // spacing, one-flop chains included, and every tenth round shifts sooner than the sequencer does
+  task automatic test_los_back_to_back();
+    for (int n = 0; n < 40; n++) begin
+      cfg_capture_t capture;
+      capture = random_capture();
+      capture.launch = 1;
+      configure(capture);
+      repeat (2) tick();
+      run_los_windows($urandom_range(2, 16), n % 4 == 0 ? 1 : $urandom_range(1, 8),
+                      n % 10 == 9 ? $urandom_range(0, 1) : LOS_QUIET);
+      repeat ($urandom_range(0, 3)) tick();
+    end
+    report_los(80);
+  endtask
+
+  // LOC and LOS alternate between trains, now and then with a repeat, and the configuration is
+  // written at the start of each shift burst
+  task automatic test_los_alternate();
+    int unsigned loc_trains;
+    loc_trains = 0;
+    for (int n = 0; n < 40; n++) begin
+      int unsigned chain_len;
+      int unsigned windows;
+      int launches[$];
+      bit [NUM_GROUPS-1:0] launch_unmasked[$];
+      bit last_launch;
+      chain_len = $urandom_range(1, 6);
+      windows = $urandom_range(2, 6);
+      last_launch = 1'($urandom_range(1));
+      log_pulses = 1;
+      for (int w = 0; w < windows; w++) begin
+        cfg_capture_t capture;
+        capture = random_capture();
+        capture.launch = w % 3 == 2 && $urandom_range(1) ? last_launch : !last_launch;
+        last_launch = capture.launch;
+        configure(capture);
+        shift_burst(chain_len);
+        if (capture.launch) begin
+          int a;
+          los_window(a, LOS_QUIET);
+          launches.push_back(a);
+          launch_unmasked.push_back(~capture.group_mask);
+        end else begin
+          capture_window();
+          loc_trains++;
+        end
+      end
+      shift_burst(chain_len);
+      repeat (3) tick();
+      foreach (launches[w])
+      check_los_window(launches[w], launch_unmasked[w], chain_len, LOS_QUIET, 0);
+      log_pulses = 0;
+      pulse_log.delete();
+      repeat ($urandom_range(0, 3)) tick();
+    end
+    $display("launch-on-capture trains %0d", loc_trains);
+    if (loc_trains == 0) error("no launch-on-capture train between the launch-on-shift trains");
+    report_los(20);
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
@@ -1293,6 +1513,10 @@ module occ_tb;
     stall_check = 0;
     reset_watch = 0;
     running_only = 0;
+    log_pulses = 0;
+    los_windows = 0;
+    los_edges_checked = 0;
+    los_capture_pulses = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1335,6 +1559,10 @@ module occ_tb;
       "end_sweep": test_end_sweep();
       "tester_pause": test_tester_pause();
       "reset_tester": test_reset_tester();
+      "los_mask_sweep": test_los_mask_sweep();
+      "los_stop": test_los_stop();
+      "los_back_to_back": test_los_back_to_back();
+      "los_alternate": test_los_alternate();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
