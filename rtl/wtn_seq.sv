@@ -21,7 +21,6 @@ module wtn_seq
   // edges 0 and 1 are the synchronizer, edge 2 takes the domain, then two settle cycles
   localparam logic [STEP_W-1:0] ENTER_LAST_STEP = STEP_W'(K_ENTER - SYNC_STAGES - 2);
   localparam logic [STEP_W-1:0] BOUNDARY_LAST_STEP = STEP_W'(K_SLICE - 1);
-  localparam logic [STEP_W-1:0] CAPTURE_START_STEP = STEP_W'(SE_SETTLE);
   localparam int unsigned INTERVAL_BITS = $clog2(INTERVAL_PATS);
 
   typedef enum logic [3:0] {
@@ -83,6 +82,7 @@ module wtn_seq
   logic [SLICES_W-1:0] remaining;
   logic [STEP_W-1:0] train_steps;
   logic [STEP_W-1:0] window_last_step;
+  logic [STEP_W-1:0] capture_start_step;
   logic func_on;
   logic scan_enable;
 
@@ -223,7 +223,9 @@ module wtn_seq
   assign shift_now = slice_load || ((state == SEQ_SHIFT) && !x0_now);
   assign last_shift = (state == SEQ_LOAD) ? (ctrl.cfg.session.chain_len == LEN_W'(1))
       : (shift_count == (ctrl.cfg.session.chain_len - LEN_W'(1)));
-  assign capture_now = (state == SEQ_CAPTURE) && (step == CAPTURE_START_STEP) && !x0_now;
+  // A launch-on-shift pulse is requested in the cycle that ends at the launch edge, the last
+  // shift, so that it lands one period later. A launch-on-capture train waits SE_SETTLE edges.
+  assign capture_now = (state == SEQ_CAPTURE) && (step == capture_start_step) && !x0_now;
 
   // qactive is a level: every owned cycle before the exit sees it
   assign abort_trigger = abort_pending || (qch.wake && ctrl.cfg.qch.wake_abort && pre_exit);
@@ -258,6 +260,7 @@ module wtn_seq
       remaining <= '0;
       train_steps <= '0;
       window_last_step <= '0;
+      capture_start_step <= '0;
       keyon_session <= 1'b0;
       diag_session <= 1'b0;
       ate_session <= 1'b0;
@@ -281,8 +284,9 @@ module wtn_seq
             keyon_session <= !run_single;
             diag_session <= diag_accept;
             ate_session <= 1'b0;
-            train_steps <= STEP_W'(train_length(ctrl.cfg.capture));
-            window_last_step <= STEP_W'(capture_window(ctrl.cfg.capture)) - STEP_W'(1);
+            train_steps <= STEP_W'(lbist_train_length(ctrl.cfg.capture));
+            window_last_step <= STEP_W'(lbist_window(ctrl.cfg.capture)) - STEP_W'(1);
+            capture_start_step <= STEP_W'(lbist_train_start(ctrl.cfg.capture));
             completed <= 1'b0;
             stop_pending <= 1'b0;
             abort_go <= 1'b0;
@@ -412,7 +416,7 @@ module wtn_seq
       if (!x0_now) begin
         unique case (state)
           SEQ_ENTER, SEQ_LOAD, SEQ_SHIFT, SEQ_BOUNDARY: scan_enable <= 1'b1;
-          SEQ_CAPTURE: scan_enable <= step >= (CAPTURE_START_STEP + train_steps);
+          SEQ_CAPTURE: scan_enable <= step >= (capture_start_step + train_steps);
           SEQ_ATE: scan_enable <= ate_se_next;
           default: scan_enable <= 1'b0;
         endcase

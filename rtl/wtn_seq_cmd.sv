@@ -193,7 +193,7 @@ module wtn_seq_cmd
   assign ate_fields_bad = (ate_cfg.chain_len == '0) || (ate_cfg.chain_len > LEN_W'(MAX_CHAIN_LEN))
       || (ate_cfg.patterns == '0) || ate_k_small || !pulses_valid(
       capture.pulses
-  );
+  ) || (capture.launch != LAUNCH_LOC);
   assign ate_accept = ate_start && !ate_blocked && !ate_fields_bad;
   assign ate_refuse = ate_start && (ate_blocked || ate_fields_bad);
   assign ate_stop = ate_request && ate_cfg.stop;

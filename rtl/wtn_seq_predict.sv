@@ -63,6 +63,8 @@ module wtn_seq_predict
     end
     if (!pulses_valid(capture.pulses)) fields_ok_next = 1'b0;
     if (capture.group_mask == '1) fields_ok_next = 1'b0;
+    // staggered groups cannot all launch on the one last shift edge
+    if (capture.launch && capture.stagger) fields_ok_next = 1'b0;
     if (qch_cfg.reset_hold == '0) fields_ok_next = 1'b0;
     if (qtimeout == '0) fields_ok_next = 1'b0;
     if (otp.pready_timeout == '0) fields_ok_next = 1'b0;
@@ -72,7 +74,7 @@ module wtn_seq_predict
     if (start) begin
       pats <= session.pats;
       chain_len <= session.chain_len;
-      window <= capture_window(capture);
+      window <= lbist_window(capture);
       slice_count <= (single_slice || (session.mode != MODE_KEYON)) ? SLICES_W'(1) : session.slices;
       reset_hold <= qch_cfg.reset_hold;
       otp_attempts <= 5'(otp.retries) + 5'd1;

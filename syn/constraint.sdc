@@ -86,6 +86,10 @@ set dom_inputs [get_ports {dom_so*}]
 set dom_outputs [get_ports {dom_se dom_si* dom_rst_n dom_test_mode dom_iso_en dom_hold_en
                             dom_mem_bypass}]
 
+# In launch-on-shift dom_se falls at the launch edge and the domain captures one period later, so
+# its fall is a single-cycle path. dom_se keeps the single-cycle delays below in both launch modes
+# and must never get a multicycle exception, although launch-on-capture leaves it two cycles.
+
 for {set group 0} {$group < 4} {incr group} {
   set reference [list -reference_pin [get_ports "dom_clk\[$group\]"]]
   port_delays clk_mux_sys $sys_period $dom_inputs $dom_outputs $reference

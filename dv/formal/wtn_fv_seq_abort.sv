@@ -48,6 +48,7 @@ module wtn_fv_seq_abort
   cmd_t cmd_last;
   cfg_t cfg_last;
   logic abort_done;
+  logic capture_last;
   logic armed;
   logic [AGE_W-1:0] age;
 
@@ -127,9 +128,11 @@ module wtn_fv_seq_abort
     cmd_done_last <= ctrl_if.cmd_done;
     cmd_last <= cmd;
     cfg_last <= cfg;
+    capture_last <= occ_if.capture;
   end
 
-  // a Q-Channel device, a command held until it is answered, and a small held configuration
+  // a Q-Channel device, a command held until it is answered, and a small held configuration;
+  // CFG_CAPTURE, LAUNCH included, is left free
   always_comb begin
     assume (rst_sys_n == (power_edges >= RESET_W'(RESET_EDGES)));
     if (!rst_sys_n) begin
@@ -181,6 +184,15 @@ module wtn_fv_seq_abort
       if (started && phase != PHASE_ATE && phase != PHASE_SLICE_END) begin
         c_abort : cover (abort_done && ctrl_if.status.phase == 4'(phase));
       end
+    end
+  end
+
+  // launch-on-shift windows: an abort answered in one, and one answered between the launch edge
+  // and the capture pulse
+  always_comb begin
+    if (started && cfg.capture.launch) begin
+      c_abort_los : cover (abort_done && ctrl_if.status.phase == PHASE_CAPTURE);
+      c_abort_los_launch : cover (abort_done && capture_last);
     end
   end
 

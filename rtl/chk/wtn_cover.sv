@@ -11,6 +11,9 @@ module wtn_cover
     input cmd_t cmd,
     input logic cmd_done,
     input logic occ_capture,
+    input logic cfg_error,
+    input logic ate_refuse,
+    input logic exit,
     input logic train_busy,
     input logic qch_denied,
     input logic qch_deny_wait,
@@ -38,11 +41,14 @@ module wtn_cover
   logic rst_past;
   logic [2:0] rst_recent;
   logic [4:0] train;
+  logic los_window;
+  logic los_window_past;
 
   assign abort_taken = cmd_valid && cmd_done && cmd.op == CMD_ABORT;
   assign run_taken = cmd_valid && (cmd.op == CMD_RUN || cmd.op == CMD_RUN_SLICE);
   assign prefetch = status.busy && status.phase != PHASE_FETCH && status.phase != PHASE_IDLE;
   assign train = train_length(cfg.capture);
+  assign los_window = occ_capture && cfg.capture.launch && !status.ate;
 
   // a denial in the current session
   always_ff @(posedge clk) begin
@@ -83,15 +89,19 @@ module wtn_cover
   abort_slice_end :
   cover property (@(posedge clk) disable iff (rst) abort_taken && status.phase == PHASE_SLICE_END);
 
-  // capture trains
+  // capture trains, launch-on-capture unless named
   train_1 :
-  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd1);
+  cover property (@(posedge clk) disable iff (rst)
+      occ_capture && !cfg.capture.launch && train == 5'd1);
   train_2 :
-  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd2);
+  cover property (@(posedge clk) disable iff (rst)
+      occ_capture && !cfg.capture.launch && train == 5'd2);
   train_3 :
-  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd3);
+  cover property (@(posedge clk) disable iff (rst)
+      occ_capture && !cfg.capture.launch && train == 5'd3);
   train_4 :
-  cover property (@(posedge clk) disable iff (rst) occ_capture && train == 5'd4);
+  cover property (@(posedge clk) disable iff (rst)
+      occ_capture && !cfg.capture.launch && train == 5'd4);
   group_mask_0 :
   cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd0);
   group_mask_1 :
@@ -125,9 +135,30 @@ module wtn_cover
   group_mask_15 :
   cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.group_mask == 4'd15);
   capture_together :
-  cover property (@(posedge clk) disable iff (rst) occ_capture && !cfg.capture.stagger);
+  cover property (@(posedge clk) disable iff (rst)
+      occ_capture && !cfg.capture.launch && !cfg.capture.stagger);
   capture_staggered :
   cover property (@(posedge clk) disable iff (rst) occ_capture && cfg.capture.stagger);
+
+  // launch-on-shift: a window, an abort answered between the launch edge and the capture pulse,
+  // an exit that starts in a window, and the two refusals of LAUNCH
+  always_ff @(posedge clk) begin
+    los_window_past <= los_window && !rst;
+  end
+
+  los_capture :
+  cover property (@(posedge clk) disable iff (rst) los_window);
+  los_abort_launch :
+  cover property (@(posedge clk) disable iff (rst)
+      abort_taken && los_window_past && status.phase == PHASE_CAPTURE);
+  los_exit_window :
+  cover property (@(posedge clk) disable iff (rst)
+      exit && cfg.capture.launch && status.phase == PHASE_CAPTURE && !status.ate);
+  los_refused_stagger :
+  cover property (@(posedge clk) disable iff (rst)
+      cfg_error && cfg.capture.launch && cfg.capture.stagger);
+  los_refused_ate :
+  cover property (@(posedge clk) disable iff (rst) ate_refuse && cfg.capture.launch);
 
   // tester clock parked in mid-shift
   // The detector flags are sampled by clk_tst without a synchronizer. At the
@@ -247,6 +278,9 @@ bind wtn_top wtn_cover u_cover (
     .cmd(ctrl_if.cmd),
     .cmd_done(ctrl_if.cmd_done),
     .occ_capture(occ_if.capture),
+    .cfg_error(u_seq.cfg_error),
+    .ate_refuse(u_seq.ate_refuse),
+    .exit(qch_if.exit),
     .train_busy(occ_if.train_busy),
     .qch_denied(qch_if.denied),
     .qch_deny_wait(qch_if.deny_wait),

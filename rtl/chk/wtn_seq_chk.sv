@@ -42,12 +42,47 @@ module wtn_seq_chk
     input logic on_tst,
     input logic sel_tst,
     input logic entered,
-    input logic capture_ack
+    input logic capture_ack,
+    input cfg_capture_t capture,
+    input logic window,
+    input logic [5:0] window_step
 );
 
   localparam int unsigned WAIT_W = $clog2(CMD_MAX_WAIT + 2);
+  localparam int unsigned WINDOW_COUNT_W = 7;
 
   logic [WAIT_W-1:0] cmd_wait;
+  logic los;
+  logic [WINDOW_COUNT_W-1:0] window_count;
+  logic [WINDOW_COUNT_W-1:0] window_limit;
+
+  // capture window W of an lbist session: the longest unmasked train, or the sum of the staggered
+  // ones, plus four settle cycles in launch-on-capture, and three cycles in launch-on-shift
+  function automatic logic [WINDOW_COUNT_W-1:0] window_of(cfg_capture_t setting);
+    logic [WINDOW_COUNT_W-1:0] peak;
+    logic [WINDOW_COUNT_W-1:0] sum;
+    peak = '0;
+    sum  = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!setting.group_mask[g]) begin
+        sum = sum + WINDOW_COUNT_W'(setting.pulses[g]);
+        if (WINDOW_COUNT_W'(setting.pulses[g]) > peak) peak = WINDOW_COUNT_W'(setting.pulses[g]);
+      end
+    end
+    if (setting.launch) return WINDOW_COUNT_W'(3);
+    return (setting.stagger ? sum : peak) + WINDOW_COUNT_W'(4);
+  endfunction
+
+  assign los = capture.launch && busy && !ate_session;
+  assign window_limit = window_of(capture);
+
+  always_ff @(posedge clk) begin
+    if (rst || !window) begin
+      window_count <= '0;
+    end else if (window_count != '1) begin
+      window_count <= window_count + WINDOW_COUNT_W'(1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -95,9 +130,48 @@ module wtn_seq_chk
 
   assert property (@(posedge clk) disable iff (rst) occ_func |-> !(occ_shift || occ_capture));
 
-  assert property (@(posedge clk) disable iff (rst) occ_capture |-> !dom_se);
+  assert property (@(posedge clk) disable iff (rst) (occ_capture && !los) |-> !dom_se);
 
   assert property (@(posedge clk) disable iff (rst) occ_shift |-> dom_se);
+
+  // capture windows run exactly W cycles unless the exit starts in them
+  a_window_length :
+  assert property (@(posedge clk) disable iff (rst) window |-> (window_count < window_limit));
+
+  a_window_full :
+  assert property (@(posedge clk) disable iff (rst)
+    (window && !exit && (window_count < window_limit - WINDOW_COUNT_W'(1))) |=> window);
+
+  // launch-on-shift: the capture request comes in the cycle that ends at the launch edge a, the
+  // last shift, so the pulse lands at a+1
+  a_los_capture_step :
+  assert property (@(posedge clk) disable iff (rst)
+    (los && occ_capture) |-> (window && (window_step == '0) && $past(occ_shift)));
+
+  a_los_capture_due :
+  assert property (@(posedge clk) disable iff (rst)
+    (los && window && (window_step == '0) && !exit) |-> occ_capture);
+
+  a_los_se_launch :
+  assert property (@(posedge clk) disable iff (rst) (los && occ_capture) |-> dom_se);
+
+  a_los_se_fall :
+  assert property (@(posedge clk) disable iff (rst) (los && occ_capture) |=> !dom_se);
+
+  a_los_se_rise :
+  assert property (@(posedge clk) disable iff (rst) (los && occ_capture) ##1 !exit |=> dom_se);
+
+  a_los_se_edges :
+  assert property (@(posedge clk) disable iff (rst)
+    (los && $fell(dom_se)) |-> $past(occ_capture || exit));
+
+  a_los_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+    (los && occ_capture) |=> !(occ_shift || occ_capture) [* 2]);
+
+  a_los_next_shift :
+  assert property (@(posedge clk) disable iff (rst)
+    (los && occ_capture) ##1 !exit [* 3] |-> occ_shift);
 
   // ate sessions start only from an accepted request
   assert property (@(posedge clk) disable iff (rst) (busy && ate_session && !$past(
@@ -186,5 +260,8 @@ bind wtn_seq wtn_seq_chk u_seq_chk (
     .on_tst(occ.ate_on_tst),
     .sel_tst(occ.ate_sel_tst),
     .entered(ate.entered),
-    .capture_ack(ate.capture_ack)
+    .capture_ack(ate.capture_ack),
+    .capture(ctrl.cfg.capture),
+    .window(state == SEQ_CAPTURE),
+    .window_step(step)
 );

@@ -13,10 +13,13 @@ module wtn_seq_inv_chk
     input logic [           3:0] pwdata_op,
     input logic                  pready,
     input logic                  ate_session,
-    input logic                  dom_iso_en
+    input logic                  dom_iso_en,
+    input logic                  dom_se,
+    input logic                  dom_rst_n
 );
 
   logic abort_done;
+  logic [2:0] reset_recent;
 
   // an APB ABORT write completes at the edge that samples pready; an abort of an ATE session
   // waits for the clock switch and has its own figure
@@ -31,6 +34,17 @@ module wtn_seq_inv_chk
   assert property (@(posedge clk_sys) disable iff (rst)
     abort_done |-> ##[1:ABORT_LIMIT+1] !dom_iso_en);
 
+  // A system reset clears dom_se and dom_rst_n together, so its first edges are left out.
+  always_ff @(posedge clk_sys) begin
+    reset_recent <= {reset_recent[1:0], rst};
+  end
+
+  // every exit, also one that starts between a launch-on-shift launch and its capture, clears
+  // dom_se two edges before it asserts the domain reset
+  a_reset_se :
+  assert property (@(posedge clk_sys) disable iff (rst || (reset_recent != '0))
+    $fell(dom_rst_n) |-> (!dom_se && $past(!dom_se) && $past(!dom_se, 2)));
+
 endmodule
 
 bind wtn_top wtn_seq_inv_chk u_seq_inv_chk (
@@ -43,5 +57,7 @@ bind wtn_top wtn_seq_inv_chk u_seq_inv_chk (
     .pwdata_op(pwdata[3:0]),
     .pready(pready),
     .ate_session(ctrl_if.status.ate),
-    .dom_iso_en(dom_iso_en)
+    .dom_iso_en(dom_iso_en),
+    .dom_se(dom_se),
+    .dom_rst_n(dom_rst_n)
 );

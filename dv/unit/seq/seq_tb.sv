@@ -85,6 +85,7 @@ module seq_tb;
   string test_name;
   bit verbose;
   bit strict_abort_unload;
+  bit force_los;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -230,6 +231,29 @@ module seq_tb;
   int unsigned final_due;
   bit final_pending;
 
+  // capture train T and window W of the specification
+  function automatic int unsigned loc_train(input cfg_capture_t capture);
+    int unsigned peak;
+    int unsigned sum;
+    peak = 0;
+    sum  = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!capture.group_mask[g]) begin
+        sum += capture.pulses[g];
+        if (capture.pulses[g] > peak) peak = capture.pulses[g];
+      end
+    end
+    return capture.stagger ? sum : peak;
+  endfunction
+
+  function automatic int unsigned train_of(input cfg_capture_t capture);
+    return capture.launch ? 1 : loc_train(capture);
+  endfunction
+
+  function automatic int unsigned window_of(input cfg_capture_t capture);
+    return capture.launch ? 3 : loc_train(capture) + 4;
+  endfunction
+
   // occ reference: pulses at future edges from the strobes
   bit future_pulse[NUM_GROUPS][RING];
   logic [NUM_CHAINS-1:0] expected_mask;
@@ -253,8 +277,11 @@ module seq_tb;
         for (int e = n + 1; e < n + RING / 2; e++) future_pulse[g][e%RING] = 0;
       if ((occ_if.func || occ_if.shift) && !occ_if.stop)
         for (int g = 0; g < NUM_GROUPS; g++) future_pulse[g][(n+1)%RING] = 1;
-      if (occ_if.capture && !occ_if.stop)
-        for (int t = 0; t < train_length(ctrl_if.cfg.capture); t++)
+      if (occ_if.capture && !occ_if.stop && ctrl_if.cfg.capture.launch)
+        for (int g = 0; g < NUM_GROUPS; g++)
+        if (!ctrl_if.cfg.capture.group_mask[g]) future_pulse[g][(n+1)%RING] = 1;
+      if (occ_if.capture && !occ_if.stop && !ctrl_if.cfg.capture.launch)
+        for (int t = 0; t < loc_train(ctrl_if.cfg.capture); t++)
         for (int g = 0; g < NUM_GROUPS; g++)
         if (train_pulse(ctrl_if.cfg.capture, g, t)) future_pulse[g][(n+1+t)%RING] = 1;
     end
@@ -749,6 +776,10 @@ module seq_tb;
     ctrl_if.cfg.capture = random_capture();
     ctrl_if.cfg.qch.reset_hold = 8'($urandom_range(1, 24));
     ctrl_if.cfg.qch.retry_wait = 8'($urandom_range(0, 20));
+    if (force_los) begin
+      ctrl_if.cfg.capture.launch  = 1;
+      ctrl_if.cfg.capture.stagger = 0;
+    end
   endtask
 
   // independent prediction
@@ -758,7 +789,7 @@ module seq_tb;
     int unsigned window;
     pats   = ctrl_if.cfg.session.pats;
     length = ctrl_if.cfg.session.chain_len;
-    window = train_length(ctrl_if.cfg.capture) + 4;
+    window = window_of(ctrl_if.cfg.capture);
     return 5 + slices * ((pats + 1) * length + pats * window + 4) + 11 + ctrl_if.cfg.qch.reset_hold;
   endfunction
 
@@ -866,8 +897,8 @@ module seq_tb;
     capture = ctrl_if.cfg.capture;
     pats = ctrl_if.cfg.session.pats;
     length = ctrl_if.cfg.session.chain_len;
-    train = train_length(capture);
-    window = train + 4;
+    train = train_of(capture);
+    window = window_of(capture);
     hold = ctrl_if.cfg.qch.reset_hold;
     count = plan.slices.size();
     slice_span = (pats + 1) * length + pats * window;
@@ -954,6 +985,7 @@ module seq_tb;
       bit want_pattern_last;
       bit want_interval_last;
       bit want_slice_last;
+      bit want_capture;
       bit shift_edge;
       int k;
       int offset;
@@ -972,6 +1004,7 @@ module seq_tb;
       want_pattern_last = 0;
       want_interval_last = 0;
       want_slice_last = 0;
+      want_capture = 0;
       for (int g = 0; g < NUM_GROUPS; g++) want_pulse[g] = 0;
       if (k >= 0 && r <= exit_edge) begin
         int unsigned w;
@@ -988,10 +1021,22 @@ module seq_tb;
             want_interval_last = want_pattern_last && (w % INTERVAL_PATS == 0);
             want_slice_last = want_pattern_last && (w == pats);
           end
+        end else if (capture.launch) begin
+          if (position == length)
+            for (int g = 0; g < NUM_GROUPS; g++) want_pulse[g] = !capture.group_mask[g];
         end else if (position >= length + 2 && position < length + 2 + train) begin
           for (int g = 0; g < NUM_GROUPS; g++)
           want_pulse[g] = train_pulse(capture, g, position - length - 2);
         end
+
+        // the capture request comes one edge ahead of the first pulse, at the launch edge a in
+        // launch-on-shift and at a+2 in launch-on-capture, never at x0
+        if (w < pats && r < exit_edge)
+          want_capture = position == (capture.launch ? length - 1 : length + 1);
+      end
+      if (t.capture != want_capture && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("%s capture request %0b, expected %0b", where, t.capture, want_capture));
       end
       if (r <= 2 || r >= exit_edge + 3) for (int g = 0; g < NUM_GROUPS; g++) want_pulse[g] = 1;
 
@@ -1014,8 +1059,11 @@ module seq_tb;
             w = (r - 2 - slice_load[m]) / (length + window);
             position = (r - 2 - slice_load[m]) % (length + window);
 
-            // low from the last shift edge a of a window through a+1+T
-            if (w < pats && position >= length - 1 && position <= length + train) want_se = 0;
+            // low from the last shift edge a of a window through a+1+T, and only from a to a+1
+            // in launch-on-shift
+            if (w < pats && position >= length - 1
+                && position <= (capture.launch ? length - 1 : length + train))
+              want_se = 0;
           end
         end
       end
@@ -1311,9 +1359,11 @@ module seq_tb;
     end
   endtask
 
-  task automatic test_full(input int unsigned slices);
+  task automatic test_full(input int unsigned slices, input bit launch_on_shift);
     bit refused;
+    int unsigned figure;
     default_config();
+    ctrl_if.cfg.capture.launch = launch_on_shift;
     ctrl_if.cfg.session.mode = slices > 1 ? MODE_KEYON : MODE_SLICE;
     ctrl_if.cfg.session.slices = SLICES_W'(slices);
     ctrl_if.cfg.otp = CFG_OTP_RESET;
@@ -1322,9 +1372,12 @@ module seq_tb;
     run_session(CMD_RUN, 0, -1, refused);
     if (refused) error("reset configuration refused");
     else begin
+      // the specification's figures at reset values
+      if (launch_on_shift) figure = slices == 1 ? 39354 : 1258336;
+      else figure = slices == 1 ? 40122 : 1282912;
       $display("PREDICT %0d", trace[plan.run_edge+1].predict);
-      if (trace[plan.run_edge+1].predict != (slices == 1 ? 40122 : 1282912))
-        error($sformatf("PREDICT %0d", trace[plan.run_edge+1].predict));
+      if (trace[plan.run_edge+1].predict != figure)
+        error($sformatf("PREDICT %0d, expected %0d", trace[plan.run_edge+1].predict, figure));
       check_session(cycle);
     end
   endtask
@@ -1347,7 +1400,7 @@ module seq_tb;
 
   function automatic int unsigned slice_length();
     return (ctrl_if.cfg.session.pats + 1) * ctrl_if.cfg.session.chain_len +
-        ctrl_if.cfg.session.pats * (train_length(ctrl_if.cfg.capture) + 4) + 4;
+        ctrl_if.cfg.session.pats * window_of(ctrl_if.cfg.capture) + 4;
   endfunction
 
   function automatic int unsigned prefetch_budget();
@@ -1511,7 +1564,7 @@ module seq_tb;
     ctrl_if.cfg.session.chain_len = 1;
     ctrl_if.cfg.otp.retries = 4'd3;
     ctrl_if.cfg.otp.pready_timeout = 8'd200;
-    if (16 * (1 + train_length(ctrl_if.cfg.capture) + 4) >= interval_budget())
+    if (16 * (1 + window_of(ctrl_if.cfg.capture)) >= interval_budget())
       error("bench: interval case");
     expect_refusal("DIAG interval below budget", 1);
     ctrl_if.cfg.otp.retries = 0;
@@ -2271,7 +2324,7 @@ module seq_tb;
   // ate sessions
 
   function automatic int unsigned k_min_of(input cfg_capture_t capture);
-    return 20 + (train_length(capture) + 4 + 1) / 2;
+    return 20 + (loc_train(capture) + 4 + 1) / 2;
   endfunction
 
   function automatic comp_cfg_t random_ate_cfg();
@@ -2317,7 +2370,7 @@ module seq_tb;
 
     capture = ctrl_if.cfg.capture;
     hold = ctrl_if.cfg.qch.reset_hold;
-    train = train_length(capture);
+    train = loc_train(capture);
     mismatches = 0;
     if (!trace[q].ate_request) error("bench: no request at the accept edge");
     if (trace[q+1].qreq_n) error("qreq_n not low after the accepted request");
@@ -2865,6 +2918,301 @@ module seq_tb;
     end
   endtask
 
+  // launch-on-shift
+
+  // window timing and PREDICT at the corners of CHAIN_LEN and PATS, then a short KEYON
+  task automatic test_los_windows();
+    int unsigned lengths[2] = '{1, 150};
+    int unsigned counts[2] = '{16, 1024};
+    for (int n = 0; n < 5; n++) begin
+      bit refused;
+      random_config(1, 16, 1);
+      ctrl_if.cfg.capture.launch = 1;
+      ctrl_if.cfg.capture.stagger = 0;
+      if (n < 4) begin
+        ctrl_if.cfg.session.mode = MODE_SLICE;
+        ctrl_if.cfg.session.chain_len = LEN_W'(lengths[n%2]);
+        ctrl_if.cfg.session.pats = PATS_W'(counts[n/2]);
+      end else begin
+        ctrl_if.cfg.session.mode = MODE_KEYON;
+        ctrl_if.cfg.session.slices = 3;
+        ctrl_if.cfg.session.chain_len = 1;
+        ctrl_if.cfg.session.pats = 16;
+      end
+      plan.otp_slice_position = -1;
+      wait_ready();
+      run_session(CMD_RUN, 6, -1, refused);
+      if (refused) begin
+        error("launch-on-shift configuration refused");
+        continue;
+      end
+      $display("LOS C %0d P %0d slices %0d mask %b: PREDICT %0d, expected %0d",
+               ctrl_if.cfg.session.chain_len, ctrl_if.cfg.session.pats, plan.slices.size(),
+               ctrl_if.cfg.capture.group_mask, trace[plan.run_edge+1].predict,
+               predict_of(plan.slices.size()));
+      check_session(cycle);
+    end
+  endtask
+
+  // an abort whose x0 is each edge from a-2 to a+4 of a window, a its launch edge
+  task automatic test_los_abort_edges();
+    for (int n = 0; n < 42; n++) begin
+      int unsigned issue;
+      int unsigned latency;
+      int unsigned pats;
+      int unsigned length;
+      int unsigned w;
+      int origin;
+      int launch;
+      int x0_aim;
+      int x0_seen;
+      logic [NUM_GROUPS-1:0] want_pulse;
+      random_config(1, 32, 8);
+      ctrl_if.cfg.session.mode = MODE_SLICE;
+      ctrl_if.cfg.capture.launch = 1;
+      ctrl_if.cfg.capture.stagger = 0;
+      if (n < 21) ctrl_if.cfg.session.chain_len = 1;
+      else ctrl_if.cfg.session.chain_len = LEN_W'($urandom_range(2, 8));
+      pats = ctrl_if.cfg.session.pats;
+      length = ctrl_if.cfg.session.chain_len;
+      case ((n / 7) % 3)
+        0: w = 0;
+        1: w = $urandom_range(1, pats - 2);
+        default: w = pats - 1;
+      endcase
+      launch = 5 + w * (length + 3) + length;
+      x0_aim = launch + (n % 7) - 2;
+      plan.otp_slice_position = -1;
+      issue = cycle;
+      command(CMD_ABORT, 0);
+      latency = command_edge - issue;
+      wait_ready();
+      plan.slices = {2};
+      plan.abort_edge = -1;
+      plan.keyon = 0;
+      command(CMD_RUN_SLICE, 2);
+      plan.run_edge = command_edge;
+      while (qaccept_n) tick();
+      origin = cycle;
+      while (cycle + latency < origin + x0_aim - 2) tick();
+      command(CMD_ABORT, 0);
+      plan.abort_edge = command_edge;
+      while (ctrl_if.status.busy) tick();
+      repeat (4) tick();
+      origin = first_edge_after(plan.run_edge, trace.size(), 0);
+      x0_seen = plan.abort_edge - origin + 2;
+      if (verbose)
+        $display("LOS abort: C %0d P %0d window %0d launch %0d x0 %0d (aimed at %0d)", length,
+                 pats, w, launch, x0_seen, x0_aim);
+      if (x0_seen != x0_aim) begin
+        error($sformatf("bench: abort with x0 %0d, aimed at %0d", x0_seen, x0_aim));
+        continue;
+      end
+      check_session(cycle);
+
+      // the capture request and pulse only when x0 comes after the launch edge, dom_se low from x0
+      if (trace[origin+launch].capture != (x0_seen > launch))
+        error($sformatf("x0 - a = %0d: capture request %0b at the launch edge", x0_seen - launch,
+                        trace[origin+launch].capture));
+      if (x0_seen == launch - 2) want_pulse = '1;
+      else if (x0_seen > launch) want_pulse = ~ctrl_if.cfg.capture.group_mask;
+      else want_pulse = '0;
+      if (trace[origin+launch+1].pulse != want_pulse)
+        error($sformatf("x0 - a = %0d: pulses %b at a+1, expected %b", x0_seen - launch,
+                        trace[origin+launch+1].pulse, want_pulse));
+      for (int r = x0_seen + 1; r <= x0_seen + 3; r++)
+      if (trace[origin+r].dom_se)
+        error($sformatf("x0 - a = %0d: dom_se high after edge x0+%0d", x0_seen - launch, r - x0_seen - 1));
+      if (!trace[origin+x0_seen+2].dom_rst_n || trace[origin+x0_seen+3].dom_rst_n)
+        error($sformatf("x0 - a = %0d: dom_rst_n not cleared at x0+2", x0_seen - launch));
+    end
+  endtask
+
+  // LAUNCH with STAGGER is refused with ERR = CFG, and the budgets use W = 3
+  task automatic test_los_refuse();
+    int unsigned budget;
+    wait_ready();
+
+    default_config();
+    ctrl_if.cfg.capture.launch  = 1;
+    ctrl_if.cfg.capture.stagger = 1;
+    expect_refusal("LAUNCH with STAGGER at reset values", 1);
+    for (int n = 0; n < 4; n++) begin
+      default_config();
+      ctrl_if.cfg.capture = random_capture();
+      ctrl_if.cfg.capture.launch = 1;
+      ctrl_if.cfg.capture.stagger = 1;
+      expect_refusal($sformatf("LAUNCH with STAGGER, capture %h", ctrl_if.cfg.capture), 1);
+    end
+    default_config();
+    ctrl_if.cfg.capture.launch = 1;
+    expect_accept("LAUNCH alone");
+
+    // the PULSES fields and the mask are checked whatever LAUNCH holds
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      default_config();
+      ctrl_if.cfg.capture.launch = 1;
+      ctrl_if.cfg.capture.pulses[g] = 0;
+      expect_refusal($sformatf("LAUNCH with PULSES%0d 0", g), 1);
+      default_config();
+      ctrl_if.cfg.capture.launch = 1;
+      ctrl_if.cfg.capture.pulses[g] = 5;
+      expect_refusal($sformatf("LAUNCH with PULSES%0d 5", g), 1);
+    end
+    default_config();
+    ctrl_if.cfg.capture.launch = 1;
+    ctrl_if.cfg.capture.group_mask = 4'hF;
+    expect_refusal("LAUNCH with GROUP_MASK F", 1);
+    default_config();
+    ctrl_if.cfg.capture.launch = 1;
+    ctrl_if.cfg.capture.group_mask = 4'hE;
+    ctrl_if.cfg.capture.pulses = {4'd4, 4'd4, 4'd4, 4'd1};
+    expect_accept("LAUNCH with GROUP_MASK E");
+
+    // prefetch budget: the boundary of a LOS slice lies where a LOC slice is still long enough
+    default_config();
+    ctrl_if.cfg.capture.launch = 1;
+    ctrl_if.cfg.session.mode = MODE_KEYON;
+    ctrl_if.cfg.session.slices = 3;
+    ctrl_if.cfg.session.pats = 16;
+    ctrl_if.cfg.otp.retries = 0;
+    ctrl_if.cfg.otp.pready_timeout = 8'd40;
+    budget = prefetch_budget();
+    for (int unsigned c = 1; c <= 150; c++) begin
+      ctrl_if.cfg.session.chain_len = LEN_W'(c);
+      if (slice_length() >= budget) begin
+        expect_accept($sformatf("LOS slice %0d at or above budget %0d", slice_length(), budget));
+        ctrl_if.cfg.session.chain_len = LEN_W'(c - 1);
+        ctrl_if.cfg.capture.launch = 0;
+        if (slice_length() < budget) error("bench: LOC slice below the budget");
+        ctrl_if.cfg.capture.launch = 1;
+        expect_refusal($sformatf("LOS slice %0d below budget %0d", slice_length(), budget), 1);
+        break;
+      end
+    end
+
+    // diagnostic interval 16 x (C + 3)
+    default_config();
+    ctrl_if.cfg.capture.launch = 1;
+    ctrl_if.cfg.diag_enable = 1;
+    ctrl_if.cfg.otp.retries = 0;
+    ctrl_if.cfg.otp.pready_timeout = 8'd40;
+    budget = interval_budget();
+    for (int unsigned c = 1; c <= 150; c++) begin
+      ctrl_if.cfg.session.chain_len = LEN_W'(c);
+      if (16 * (c + window_of(ctrl_if.cfg.capture)) >= budget) begin
+        expect_accept($sformatf("LOS interval of C %0d at or above budget %0d", c, budget));
+        ctrl_if.cfg.session.chain_len = LEN_W'(c - 1);
+        if (16 * (c - 1 + loc_train(ctrl_if.cfg.capture) + 4) < budget)
+          error("bench: LOC interval below the budget");
+        expect_refusal($sformatf("LOS interval of C %0d below budget %0d", c - 1, budget), 1);
+        break;
+      end
+    end
+
+    // a refusal while busy sets no error
+    default_config();
+    stub_latency = 300;
+    command(CMD_RUN, 0);
+    if (command_refused) error("RUN refused");
+    repeat (5) tick();
+    ctrl_if.cfg.capture.launch  = 1;
+    ctrl_if.cfg.capture.stagger = 1;
+    expect_refusal("LAUNCH with STAGGER while busy", 0);
+    ctrl_if.cfg.capture = CFG_CAPTURE_RESET;
+    command(CMD_ABORT, 0);
+    while (ctrl_if.status.busy) tick();
+    stub_latency = 20;
+  endtask
+
+  // an ate start with LAUNCH set is refused, and K_MIN stays that of the LOC train
+  task automatic test_los_ate_refuse();
+    comp_cfg_t request;
+    int unsigned k_min;
+    int unsigned q;
+    int done_edge;
+    for (int n = 0; n < 8; n++) begin
+      ctrl_if.cfg.capture = random_capture();
+      ctrl_if.cfg.capture.launch = 1;
+      tick();
+      k_min = k_min_of(ctrl_if.cfg.capture);
+      if (ctrl_if.comp_status.k_min != 8'(k_min))
+        error($sformatf("K_MIN %0d with LAUNCH set, capture %h, expected %0d",
+                        ctrl_if.comp_status.k_min, ctrl_if.cfg.capture, k_min));
+    end
+
+    ate_config();
+    ctrl_if.cfg.capture.launch = 1;
+    wait_ready();
+    k_min = k_min_of(ctrl_if.cfg.capture);
+    request = random_ate_cfg();
+    expect_ate_refusal("LAUNCH", request, 0);
+    request.k = 6'(k_min);
+    expect_ate_refusal("LAUNCH at K_MIN", request, 0);
+    request.k = 6'(k_min - 1);
+    expect_ate_refusal("LAUNCH below K_MIN", request, 1);
+    request.k = 63;
+    expect_ate_refusal("LAUNCH at K 63", request, 0);
+    if (ctrl_if.comp_status.k_min != 8'(k_min))
+      error($sformatf("K_MIN %0d after the refusals, expected %0d", ctrl_if.comp_status.k_min,
+                      k_min));
+
+    // the same request runs once LAUNCH is cleared
+    ctrl_if.cfg.capture.launch = 0;
+    request.k = 6'(k_min);
+    ate_update(request);
+    q = ate_edge;
+    tick();
+    if (!ctrl_if.status.busy || ctrl_if.comp_status.refused || ctrl_if.comp_status.k_small)
+      error("request not accepted with LAUNCH cleared");
+    wait_idle(5000);
+    done_edge = -1;
+    for (int m = q; m < trace.size(); m++) begin
+      if (trace[m].ate_done) begin
+        done_edge = m;
+        break;
+      end
+    end
+    if (done_edge < 0) error("framer never done");
+    else check_ate(q, done_edge, 1, ERR_NONE, 0);
+  endtask
+
+  // LOS and LOC sessions in turn, with an ate session between two of them
+  task automatic test_los_loc_switch();
+    for (int n = 0; n < 6; n++) begin
+      bit refused;
+      random_config(2, 32, 10);
+      ctrl_if.cfg.capture.launch = (n % 2) == 0;
+      if (ctrl_if.cfg.capture.launch) ctrl_if.cfg.capture.stagger = 0;
+      plan.otp_slice_position = -1;
+      wait_ready();
+      run_session($urandom_range(1) ? CMD_RUN : CMD_RUN_SLICE, $urandom_range(MAX_SLICES - 1), -1,
+                  refused);
+      if (refused) error("valid configuration refused");
+      else check_session(cycle);
+      if (n == 2) begin
+        comp_cfg_t request;
+        int unsigned q;
+        int done_edge;
+        ate_config();
+        request = random_ate_cfg();
+        wait_ready();
+        ate_update(request);
+        q = ate_edge;
+        wait_idle(5000);
+        done_edge = -1;
+        for (int m = q; m < trace.size(); m++) begin
+          if (trace[m].ate_done) begin
+            done_edge = m;
+            break;
+          end
+        end
+        if (done_edge < 0) error("framer never done");
+        else check_ate(q, done_edge, 1, ERR_NONE, 0);
+      end
+    end
+  endtask
+
   // trace dump for debugging, +dump=first:last
   task automatic dump_trace(input int unsigned first, input int unsigned last);
     for (int unsigned n = first; n <= last && n < trace.size(); n++) begin
@@ -2894,6 +3242,7 @@ module seq_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     strict_abort_unload = 0;
+    force_los = 0;
     void'($urandom(seed));
     for (int s = 0; s < MAX_SLICES; s++) begin
       seed_of[s] = {$urandom, $urandom} | 64'h1;
@@ -2978,8 +3327,8 @@ module seq_tb;
       "session": test_session(6, 3, 48, 12, 0);
       "session_fail": test_session(6, 4, 32, 8, 1);
       "session_long": test_session(2, 2, 256, 40, 0);
-      "full_slice": test_full(1);
-      "full_keyon": test_full(32);
+      "full_slice": test_full(1, 0);
+      "full_keyon": test_full(32, 0);
       "abort": test_abort(10);
       "abort_x0_unload": begin
         strict_abort_unload = 1;
@@ -3013,6 +3362,49 @@ module seq_tb;
       "ate_jtag_reset": test_ate_end(5);
       "ate_watchdog_enter": test_ate_end(6);
       "ate_watchdog_capture": test_ate_end(7);
+      "los_windows": test_los_windows();
+      "los_full_slice": test_full(1, 1);
+      "los_full_keyon": test_full(32, 1);
+      "los_abort_edges": begin
+        strict_abort_unload = 1;
+        test_los_abort_edges();
+      end
+      "los_refuse": test_los_refuse();
+      "los_ate_refuse": test_los_ate_refuse();
+      "los_loc_switch": test_los_loc_switch();
+      "los_session": begin
+        force_los = 1;
+        test_session(6, 3, 48, 12, 0);
+      end
+      "los_session_fail": begin
+        force_los = 1;
+        test_session(6, 4, 32, 8, 1);
+      end
+      "los_abort": begin
+        force_los = 1;
+        strict_abort_unload = 1;
+        test_abort(10);
+      end
+      "los_wake_abort": begin
+        force_los = 1;
+        test_wake(1);
+      end
+      "los_otp_late": begin
+        force_los = 1;
+        test_otp_error(1);
+      end
+      "los_diag": begin
+        force_los = 1;
+        test_diag(0);
+      end
+      "los_diag_late": begin
+        force_los = 1;
+        test_diag(2);
+      end
+      "los_diag_abort": begin
+        force_los = 1;
+        test_diag(4);
+      end
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
