@@ -5,6 +5,8 @@ draw UNIT COUNT TEST   add COUNT rows for UNIT, half on control lines
 fill FILE COUNT        add rows to FILE until it has COUNT, on lines that decide control flow,
                        counts, compares, resets or clock enables; their test is 'pending' until
                        a test that kills them is named
+new REV                add a 'pending' row for every line of rtl/ (interfaces and checkers left
+                       out) added since git revision REV that an operator applies to
 run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test: unit-<name> (the whole
                        unit suite), unit-<name>:<test>[,<test>], top:<test>, or eqy:<module>,
                        which proves the mutated module equivalent
@@ -147,6 +149,37 @@ def draw(unit, count, test):
         old = (ROOT / file).read_text().splitlines()[int(line) - 1]
         rows.append({"id": str(next_id), "unit": unit, "file": file, "line": line, "kind": kind,
                      "old": old.strip(), "new": mutate(old).strip(), "test": test})
+        next_id += 1
+    save(rows)
+
+
+def new_lines(rev):
+    rows = load()
+    taken = {(r["file"], r["line"]) for r in rows}
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl/*.sv"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    file = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+            if file and (file.endswith("_if.sv") or "/chk/" in file):
+                file = None
+            continue
+        match = re.match(r"@@ -\S+ \+(\d+)", text)
+        if match:
+            number = int(match.group(1))
+            continue
+        if file is None or not text.startswith("+"):
+            continue
+        old = text[1:]
+        line = str(number)
+        number += 1
+        if SKIP.match(old) or not old.strip() or mutate(old) is None or (file, line) in taken:
+            continue
+        kind = "control" if CONTROL.search(old) or DECIDES.search(old) else "data"
+        rows.append({"id": str(next_id), "unit": Path(file).stem, "file": file, "line": line, "kind": kind,
+                     "old": old.strip(), "new": mutate(old).strip(), "test": "pending"})
         next_id += 1
     save(rows)
 
@@ -333,6 +366,8 @@ if __name__ == "__main__":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
     elif len(sys.argv) >= 4 and sys.argv[1] == "fill":
         fill(sys.argv[2], int(sys.argv[3]))
+    elif len(sys.argv) >= 3 and sys.argv[1] == "new":
+        new_lines(sys.argv[2])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(0 if run(sys.argv[2:]) else 1)
     else:
