@@ -61,8 +61,11 @@ include dv/tests/cut_check/cut_check.mk
 CUT_PICKLE := $(CUT_BUILD)/cut_capture.pickle
 $(CUT_PICKLE): $(CUT_NETLIST)
 	python3 -c 'import sys; sys.path.insert(0, "dv/model"); import cut_kyupy; cut_kyupy.load_circuit()'
+CUT_SCAN_PICKLE := $(CUT_BUILD)/cut_scan.pickle
+$(CUT_SCAN_PICKLE): $(CUT_SCAN_NETLIST)
+	python3 -c 'import sys; sys.path.insert(0, "dv/model"); import cut_kyupy; cut_kyupy.load_circuit(cut_kyupy.SCAN_NETLIST)'
 
-test-model: $(CUT_PICKLE)
+test-model: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	python3 dv/model/test_model.py
 
 # ate decompressor, compactor and seed solver, and the encoding figure
@@ -71,7 +74,7 @@ test-ate-model: $(CUT_PICKLE)
 
 test-cut: cut_check
 
-# stuck-at and launch-on-capture transition coverage of the core under test
+# stuck-at, launch-on-capture and launch-on-shift transition coverage of the core under test
 faultcov: $(CUT_PICKLE)
 	dv/tests/faultcov/run.sh
 
@@ -101,13 +104,13 @@ test-unit-ate:
 test-unit-tap:
 	dv/unit/run.sh tap
 
-test-top: $(CUT_PICKLE)
+test-top: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	dv/run_top.sh
 
 # more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20
 SEEDS ?= 20
 ATE_SEEDS ?= 8
-test-top-random: $(CUT_PICKLE)
+test-top-random: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) dv/run_top.sh random
 
 # line, branch and cover-point figures of the last test-top and test-unit runs
@@ -129,7 +132,7 @@ run-unit-%:
 	dv/unit/run.sh $*
 build-top:
 	dv/run_top.sh --build-only
-run-top-%: $(CUT_PICKLE)
+run-top-%: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	dv/run_top.sh $*
 
 # outside ci: ihp sg13g2 synthesis and layout, and the netlist started from x
@@ -142,7 +145,7 @@ pnr:
 	syn/flow.sh timing 5_route
 	python3 syn/check_pnr.py $(BUILD)
 
-gl: synth $(CUT_NETLIST)
+gl: synth $(CUT_NETLIST) $(CUT_SCAN_PICKLE)
 	dv/gl/run_gl.sh
 	dv/unit/sync/pulse_x.sh
 
@@ -153,5 +156,5 @@ tables:
 # ci runs the tests once, built with coverage, every suite at once and the
 # mutants at a lower priority in the cores the others leave (scripts/ci.sh)
 ci: export COVERAGE = 1
-ci: $(CUT_PICKLE)
+ci: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	@bash scripts/ci.sh +mutants test-top formal $(filter-out test-top,$(TEST_TARGETS)) lint elab -- coverage

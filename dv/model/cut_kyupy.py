@@ -27,6 +27,7 @@ X_CHAINS = (39, 119, 159)
 
 ROOT = Path(__file__).resolve().parents[2]
 NETLIST = ROOT / 'build' / 'cut' / 'cut_capture.v'
+SCAN_NETLIST = ROOT / 'build' / 'cut' / 'cut_scan.v'
 
 YOSYS_GATES = TechLib(r"""
 $_BUF_   input(A)     output(Y) Y=BUF1(A) ;
@@ -164,18 +165,13 @@ class CutSim:
 
     def capture(self, state, pulses, mask=0, stagger=False, iso=True, bypass=True,
                 fn_in=None, mem_data=None, probe=None):
-        state = np.asarray(state, dtype=np.uint8)
-        count = state.shape[0]
-        if state.shape[1:] != (CHAINS, CHAIN_LENGTH) or count > self.patterns:
-            raise ValueError(f'state shape {state.shape}')
+        return self.clock(state, pulse_schedule(pulses, mask, stagger), iso, bypass, fn_in, mem_data, probe)
+
+    def _inputs(self, count, iso, bypass, fn_in, mem_data, probe, scan_in=None):
         if iso:
             fn_in = 0
         if bypass:
             mem_data = 0
-        unknown_source = fn_in is None or mem_data is None or probe is None
-        m = 4 if unknown_source or (state == X).any() else 2
-        sim = self._sim(m)
-        mdim = sim.mdim
 
         def sources(value, width):
             if value is None:
@@ -184,7 +180,6 @@ class CutSim:
             bits[:, :count] = _bits(value, width, count).T
             return bits
 
-        # primary inputs
         inputs = {
             'dom_iso_en': sources(int(iso), 1),
             'dom_mem_bypass': sources(int(bypass), 1),
@@ -195,17 +190,37 @@ class CutSim:
             'dom_si': sources(0, CHAINS),
             'dom_clk': sources(0, GROUPS),
         }
-        sim.s[0, :, :mdim, :] = 0
-        for name, values in inputs.items():
-            sim.s[0, self._port_locs(name, values.shape[0]), :mdim] = self._to_bp(values, m)
+        if scan_in is not None:
+            inputs['dom_si'][:, :count] = np.asarray(scan_in, dtype=np.uint8).T
+        return inputs
 
-        # scan state in group vector order
+    def _load(self, sim, m, inputs, state):
+        count = state.shape[0]
+        sim.s[0, :, :sim.mdim, :] = 0
+        for name, values in inputs.items():
+            sim.s[0, self._port_locs(name, values.shape[0]), :sim.mdim] = self._to_bp(values, m)
         flat = np.zeros((SCAN_CELLS, self.patterns), dtype=np.uint8)
         flat[:, :count] = state.reshape(count, SCAN_CELLS).T
-        cells = self._to_bp(flat, m)
+        return self._to_bp(flat, m)
+
+    def _check_state(self, state):
+        state = np.asarray(state, dtype=np.uint8)
+        if state.shape[1:] != (CHAINS, CHAIN_LENGTH) or state.shape[0] > self.patterns:
+            raise ValueError(f'state shape {state.shape}')
+        return state
+
+    def clock(self, state, schedule, iso=True, bypass=True, fn_in=None, mem_data=None, probe=None):
+        """Scan state after capture cycles, each a tuple of the groups pulsed in it."""
+        state = self._check_state(state)
+        count = state.shape[0]
+        unknown_source = (fn_in is None and not iso) or (mem_data is None and not bypass) or probe is None
+        m = 4 if unknown_source or (state == X).any() else 2
+        sim = self._sim(m)
+        mdim = sim.mdim
+        cells = self._load(sim, m, self._inputs(count, iso, bypass, fn_in, mem_data, probe), state)
         other = self._to_bp(np.full((len(self.other_s_locs), self.patterns), X if m == 4 else 0, dtype=np.uint8), m)
 
-        for groups in pulse_schedule(pulses, mask, stagger):
+        for groups in schedule:
             sim.s[0, self.cell_s_locs, :mdim] = cells
             sim.s[0, self.other_s_locs, :mdim] = other
             sim.s_to_c()
@@ -219,4 +234,37 @@ class CutSim:
                 other = sim.s[1, self.other_s_locs, :mdim].copy()
 
         result = self._from_bp(cells, m)[:, :count]
+        return result.T.reshape(count, CHAINS, CHAIN_LENGTH).copy()
+
+
+class ScanSim(CutSim):
+    """The core under test with its scan path, dom_se an input."""
+
+    def __init__(self, netlist=SCAN_NETLIST, patterns=BATCH):
+        super().__init__(netlist, patterns)
+        if 'dom_se' not in self.port_s_locs:
+            raise ValueError(f'{netlist} has no dom_se port')
+
+    def _inputs(self, count, iso, bypass, fn_in, mem_data, probe, scan_in=None, scan_enable=0):
+        inputs = super()._inputs(count, iso, bypass, fn_in, mem_data, probe, scan_in)
+        inputs['dom_se'] = np.full((1, self.patterns), scan_enable, dtype=np.uint8)
+        return inputs
+
+    def shift(self, state, scan_in, probe=None):
+        """Scan state after one shift edge with dom_se = 1, every group pulsed; scan_in is [patterns, CHAINS]."""
+        state = self._check_state(state)
+        count = state.shape[0]
+        scan_in = np.asarray(scan_in, dtype=np.uint8)
+        if scan_in.shape != (count, CHAINS):
+            raise ValueError(f'scan-in shape {scan_in.shape}')
+        m = 4
+        sim = self._sim(m)
+        inputs = self._inputs(count, True, True, 0, 0, probe, scan_in, scan_enable=1)
+        sim.s[0, self.cell_s_locs, :sim.mdim] = self._load(sim, m, inputs, state)
+        sim.s[0, self.other_s_locs, :sim.mdim] = self._to_bp(
+            np.full((len(self.other_s_locs), self.patterns), X, dtype=np.uint8), m)
+        sim.s_to_c()
+        sim.c_prop()
+        sim.c_to_s()
+        result = self._from_bp(sim.s[1, self.cell_s_locs, :sim.mdim], m)[:, :count]
         return result.T.reshape(count, CHAINS, CHAIN_LENGTH).copy()

@@ -54,7 +54,7 @@ def load_case(path):
         chain_len=case.get('chain_len', 150),
         stop_on_fail=case.get('stop_on_fail', False),
         capture=wm.Capture(tuple(capture.get('pulses', (2, 2, 2, 2))), capture.get('group_mask', 0),
-                           capture.get('stagger', False)),
+                           capture.get('stagger', False), capture.get('launch', False)),
         qch_retries=qch.get('retries', 3),
         retry_wait=qch.get('retry_wait', 16),
         reset_hold=qch.get('reset_hold', 16),
@@ -126,7 +126,8 @@ def generate(case_path, outdir):
     rerun_model = model
     if 'defect' in case:
         import wtn_diag_model
-        faulty = wtn_diag_model.DefectModel(case['defect'], cut=model._cut)
+        faulty = wtn_diag_model.DefectModel(case['defect'], cut=model._cut, scan=model._scan)
+        faulty._single, faulty._scan_single = model._single, model._scan_single
         observed = faulty.run_session([(seeds[index], masks[index]) for index in order], config)
         if case.get('defect_in_rerun', True):
             rerun_model = faulty
@@ -247,7 +248,7 @@ def main(argv):
         return 2
     try:
         errors = generate(argv[1], argv[2])
-    except wm.XError as error:
+    except (wm.XError, wm.ModelError) as error:
         print(f'gen_case: {argv[1]}: {error}', file=sys.stderr)
         return 1
     if errors:

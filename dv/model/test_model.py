@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import json
 import random
+import re
 import subprocess
 import sys
 import tempfile
@@ -20,6 +21,8 @@ import wtn_model as wm  # noqa: E402
 SESSION_STEPS = 32 * 1025 * 150
 SLICE_LIMIT = 40200
 KEYON_LIMIT = 1290000
+LOS_SLICE_PREDICT = 39354
+LOS_KEYON_PREDICT = 1258336
 
 checks = []
 notes = []
@@ -318,6 +321,90 @@ def capture_schedule():
         assert capture.schedule() == cut_kyupy.pulse_schedule(capture.pulses, capture.group_mask, capture.stagger)
 
 
+# launch-on-shift configuration
+
+@check
+def los_predict():
+    one = wm.Config(capture=wm.Capture(launch=True))
+    keyon = wm.Config(mode=wm.MODE_KEYON, slices=32, capture=wm.Capture(launch=True))
+    assert one.capture.window() == 3 and one.capture.train_length() == 1
+    single = wm.predict(one)
+    session = wm.predict(keyon)
+    notes.append(f'PREDICT 256 x 150 LOS, one slice: {single:,}; 32-slice KEYON: {session:,}')
+    assert single == LOS_SLICE_PREDICT and session == LOS_KEYON_PREDICT
+    assert wm.slice_length(one) == 257 * 150 + 256 * 3 + wm.K_SLICE
+
+    # the last shift edge a of window w is s + w(C+3) + C, the next shift a + 4
+    load, last, _ = wm.slice_edges(keyon, 31)
+    assert load == wm.K_ENTER + 31 * wm.slice_length(keyon)
+    assert last == load + 257 * 150 + 256 * 3
+    assert last + wm.K_SLICE + wm.K_EXIT_FIXED + keyon.reset_hold == session
+
+
+@check
+def los_configuration_checks():
+    assert wm.config_errors(wm.Config(capture=wm.Capture(launch=True))) == []
+    assert wm.config_errors(wm.Config(capture=wm.Capture((1, 1, 1, 1), 0b0111, False, True))) == []
+    refused = [
+        wm.Capture((2, 2, 2, 2), 0, True, True),
+        wm.Capture((1, 1, 1, 1), 0b1110, True, True),
+        wm.Capture((2, 0, 2, 2), 0, False, True),
+        wm.Capture((2, 2, 5, 2), 0, False, True),
+        wm.Capture((0, 2, 2, 2), 0b0001, False, True),
+        wm.Capture((2, 2, 2, 2), 0xF, False, True),
+    ]
+    for capture in refused:
+        assert wm.config_errors(wm.Config(capture=capture)), capture
+    assert wm.config_errors(wm.Config(capture=wm.Capture(stagger=True))) == []
+
+    # prefetch budget (retries+1) x 11 x (timeout+2) + 16 against (P+1)C + PW + 4 with W = 3
+    config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16, chain_len=20, otp_retries=0, pready_timeout=32,
+                       capture=wm.Capture(launch=True))
+    assert wm.slice_length(config) == 17 * 20 + 16 * 3 + 4 == 392 and wm.record_budget(config) == 390
+    assert wm.config_errors(config) == []
+    config.pready_timeout = 33
+    assert wm.record_budget(config) == 401 and wm.config_errors(config)
+    config.capture = wm.Capture()
+    assert wm.config_errors(config) == []
+
+    # diagnostic interval 16 x (C+W) against (retries+1) x 3 x (timeout+2) + 16
+    config = wm.Config(pats=16, chain_len=1, diag_enable=True, otp_retries=0, pready_timeout=14,
+                       capture=wm.Capture(launch=True))
+    assert wm.interval_budget(config) == 64 and wm.config_errors(config) == []
+    config.pready_timeout = 15
+    assert wm.config_errors(config)
+    config.capture = wm.Capture()
+    assert wm.config_errors(config) == []
+
+
+@check
+def los_register_word():
+    header = (HERE.parents[1] / 'sw' / 'wtn_regs.h').read_text()
+    shift = int(re.search(r'WTN_CFG_CAPTURE_LAUNCH_SHIFT\s+(\d+)u', header).group(1))
+    assert shift == 21
+    assert wm.Config().register_words()['cfg_capture'] == 0x2222
+    words = wm.Config(capture=wm.Capture((1, 2, 3, 4), 0b1001, False, True)).register_words()
+    assert words['cfg_capture'] == 0x4321 | 0b1001 << 16 | 1 << 21
+    words = wm.Config(capture=wm.Capture((4, 4, 4, 4), 0, True, True)).register_words()
+    assert words['cfg_capture'] == 0x4444 | 1 << 20 | 1 << 21
+
+
+@check
+def los_schedule():
+    import cut_kyupy
+    capture = wm.Capture((1, 2, 3, 4), 0b0101, False, True)
+    assert capture.schedule() == [(1, 3)]
+    assert capture.train_length() == 1 and capture.window() == 3
+    assert capture.loc_train_length() == 4
+    assert wm.Capture(launch=True).schedule() == [(0, 1, 2, 3)]
+    assert wm.Capture((4, 1, 1, 1), 0b1110, False, True).schedule() == [(0,)]
+
+    # the LOS train is the LOC train of one pulse per unmasked group
+    for mask in range(15):
+        los = wm.Capture((3, 1, 4, 2), mask, False, True)
+        assert los.schedule() == cut_kyupy.pulse_schedule((1, 1, 1, 1), mask, False)
+
+
 # shift and unload bookkeeping with a transparent core
 
 class TransparentModel(wm.ResponseModel):
@@ -404,6 +491,205 @@ def unmasked_x_chain_is_refused():
     raise AssertionError('X on an unmasked chain was not reported')
 
 
+# compiled simulators shared by the launch-on-shift checks, which cost seconds to build
+SHARED_BATCH = 64
+shared_sims = {}
+
+
+def shared_sim(kind, patterns=SHARED_BATCH):
+    import wtn_sim4
+    if (kind, patterns) not in shared_sims:
+        build = wtn_sim4.fast_scan if kind == 'scan' else wtn_sim4.fast_cut
+        shared_sims[kind, patterns] = build(patterns)
+    return shared_sims[kind, patterns]
+
+
+def with_shared_sims(model):
+    model.batch = SHARED_BATCH
+    model.scan_single_max = 1
+    model._cut, model._single = shared_sim('capture'), shared_sim('capture', 1)
+    model._scan, model._scan_single = shared_sim('scan'), shared_sim('scan', 1)
+    return model
+
+
+@check
+def compiled_scan_netlist_matches_kyupy():
+    import cut_kyupy
+    import wtn_sim4
+    cut = cut_kyupy.ScanSim(patterns=16)
+    logic = cut._sim(4)
+    rng = np.random.default_rng(23)
+    start = rng.integers(0, 256, logic.c.shape, dtype=np.uint8)
+    outputs = logic.c_locs[logic.ops[:, 1]]
+    logic.c[...] = start
+    logic.c_prop()
+    expected = logic.c[outputs].copy()
+    logic.c[...] = start
+    wtn_sim4.prop4(logic.ops, logic.c_locs, logic.c)
+    assert np.array_equal(logic.c[outputs], expected)
+
+    # and through the shift of a state with X cells, kyupy first
+    state = rng.integers(0, 2, (16, wm.CHAINS, 150), dtype=np.uint8)
+    state[:, list(cut_kyupy.X_CHAINS), -9:] = cut_kyupy.X
+    scan_in = rng.integers(0, 2, (16, wm.CHAINS), dtype=np.uint8)
+    interpreted = cut.shift(state, scan_in)
+    wtn_sim4.compile_sim(logic)
+    assert np.array_equal(interpreted, cut.shift(state, scan_in))
+
+
+@check
+def scan_netlist_shift():
+    # every group shifts one cell with dom_se = 1, X cells and all
+    import cut_kyupy
+    rng = np.random.default_rng(24)
+    state = rng.integers(0, 2, (SHARED_BATCH, wm.CHAINS, 150), dtype=np.uint8)
+    for chain, cell in cut_kyupy.X_CELLS:
+        state[:, chain, cell] = cut_kyupy.X
+    state[5, 17, 40] = cut_kyupy.X
+    scan_in = rng.integers(0, 2, (SHARED_BATCH, wm.CHAINS), dtype=np.uint8)
+    launched = shared_sim('scan').shift(state, scan_in)
+    for pattern in range(SHARED_BATCH):
+        assert np.array_equal(launched[pattern], wm.shifted(state[pattern], scan_in[pattern][None])), pattern
+
+
+class LaunchProbe(wm.ResponseModel):
+    """Records the states before and after every launch and the responses."""
+
+    def __init__(self, corrupt=False):
+        super().__init__()
+        with_shared_sims(self)
+        self.corrupt = corrupt
+        self.firsts = []
+        self.launched = []
+        self.responses = []
+
+    def _launch(self, first, scan_in):
+        launched = super()._launch(first, scan_in)
+        if self.corrupt:
+            launched[-1, 3, 0] ^= 1
+        self.firsts.append(first.copy())
+        self.launched.append(launched.copy())
+        return launched
+
+    def _los_capture(self, first, launched, capture):
+        response = super()._los_capture(first, launched, capture)
+        self.responses.append(response.copy())
+        return response
+
+
+@check
+def los_launch_state_from_scan_path():
+    mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+    mask[list(wm.ResponseModel().x_chains())] = 1
+    for length in (150, 1):
+        config = wm.Config(pats=16, chain_len=length, capture=wm.Capture((2, 2, 2, 2), 0b0100, False, True))
+        seed = 0x5EED_0000_0000_0001 + length
+        model = LaunchProbe()
+        before = model.reset_state()
+        before[:, :length] = np.random.default_rng(length).integers(0, 2, (wm.CHAINS, length), dtype=np.uint8)
+        result = model.run_session([(seed, mask)], config, before=before, keep_unload=True)[0]
+
+        # full chains launch twice, first with the outgoing cell at X
+        if length == 150:
+            assert len(model.firsts) == 2 and (model.firsts[0][:, :, -1] == 2).all()
+            firsts, launched, responses = model.firsts[1], model.launched[1], model.responses[0]
+        else:
+            firsts, launched, responses = (np.concatenate(part) for part in
+                                           (model.firsts, model.launched, model.responses))
+        assert firsts.shape[0] == 16 and launched.shape[0] == 16 and responses.shape[0] == 16
+
+        # the launch state is the stream's load of the window
+        stream = wm.scan_in_stream(seed, 17 * length)
+        state = before
+        for pattern in range(16):
+            loaded = wm.shifted(state, stream[pattern * length:(pattern + 1) * length])
+            assert np.array_equal(launched[pattern], loaded), (length, pattern)
+            state = responses[pattern]
+
+        # the state before the launch: the slice's start state, then the previous response
+        previous = [before] + list(responses[:-1])
+        for pattern in range(16):
+            expected = wm.shifted(previous[pattern], stream[pattern * length:(pattern + 1) * length - 1])
+            assert np.array_equal(firsts[pattern], expected), (length, pattern)
+        if length == 1:
+            assert np.array_equal(firsts[0], before)
+        assert result.unload.shape == (16 * length, wm.CHAINS)
+
+    # a launch state that differs from the stream is an error of the model
+    model = LaunchProbe(corrupt=True)
+    for length in (150, 1):
+        config = wm.Config(pats=16, chain_len=length, capture=wm.Capture(launch=True))
+        try:
+            model.run_session([(0x77, mask)], config)
+        except wm.ModelError:
+            continue
+        raise AssertionError(f'a corrupted launch state at C = {length} was not reported')
+
+
+@check
+def los_equals_single_pulse_loc():
+    # fault-free, a LOS capture of the launch state is a LOC capture of one pulse per unmasked group
+    import cut_kyupy
+    rng = np.random.default_rng(25)
+    state = rng.integers(0, 2, (SHARED_BATCH, wm.CHAINS, 150), dtype=np.uint8)
+    for chain, cell in cut_kyupy.X_CELLS:
+        state[:, chain, cell] = cut_kyupy.X
+    scan = shared_sim('scan')
+    capture_cut = shared_sim('capture')
+    for mask in (0, 0b0001, 0b0110, 0b1011, 0b0111):
+        los = wm.Capture((3, 4, 2, 1), mask, False, True)
+        response = scan.clock(state, los.schedule())
+        single = capture_cut.capture(state, (1, 1, 1, 1), mask, False)
+        assert np.array_equal(response, single), mask
+        for group in range(wm.GROUPS):
+            span = slice(group * 40, (group + 1) * 40)
+            if (mask >> group) & 1:
+                assert np.array_equal(response[:, span], state[:, span]), (mask, group)
+            else:
+                assert not np.array_equal(response[:, span], state[:, span]), (mask, group)
+
+    # whole slices: LOS signatures equal LOC signatures with one pulse per group
+    x_mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+    x_mask[list(cut_kyupy.X_CHAINS)] = 1
+    model = with_shared_sims(wm.ResponseModel())
+    for length, group_mask in ((150, 0), (150, 0b1010), (7, 0b0001)):
+        slices = [(0x1234_0000_0000_0001 + length, x_mask), (0x4321_0000_0000_0003, x_mask)]
+        los = wm.Config(pats=32, chain_len=length, capture=wm.Capture((2, 3, 4, 2), group_mask, False, True))
+        loc = wm.Config(pats=32, chain_len=length, capture=wm.Capture((1, 1, 1, 1), group_mask))
+        first = model.run_session(slices, los)
+        second = model.run_session(slices, loc)
+        assert [result.signature for result in first] == [result.signature for result in second]
+        assert [result.intervals for result in first] == [result.intervals for result in second]
+
+
+@check
+def los_slow_defect_follows_launch():
+    # the slow defect holds its target at 0 where its source rose at the launch edge
+    import cut_kyupy
+    import wtn_diag_model
+    target, source = wtn_diag_model.defect_cells(None, 'slow')
+    _, scan_flops = cut_kyupy.load_circuit(cut_kyupy.SCAN_NETLIST)
+    assert scan_flops[target] == wtn_diag_model.SLOW_FLOP and scan_flops[source] == wtn_diag_model.SLOW_INPUT_FLOP
+    count = SHARED_BATCH
+    stream = wm.scan_in_stream(0xD1A6, count * 150)
+    loaded = wm.ResponseModel().loaded_states(stream, count, 150)
+    for group_mask in (0, 0b0100):
+        capture = wm.Capture(launch=True, group_mask=group_mask)
+        responses = with_shared_sims(wm.ResponseModel())._los_capture(None, loaded, capture)
+        first = np.empty_like(loaded)
+        first[:, :, :-1] = loaded[:, :, 1:]
+        first[0, :, -1] = 0
+        first[1:, :, -1] = responses[:-1, :, 0]
+        slow = with_shared_sims(wtn_diag_model.DefectModel('slow'))
+        seen = slow._los_capture(first, loaded, capture).reshape(count, -1)
+        expected = responses.reshape(count, -1).copy()
+        if not group_mask:
+            rise = (first.reshape(count, -1)[:, source] == 0) & (loaded.reshape(count, -1)[:, source] == 1)
+            assert (expected[rise, target] == 1).any()
+            expected[rise, target] = 0
+        assert np.array_equal(seen, expected), group_mask
+
+
 @check
 def gen_case_small():
     case = {'name': 'small', 'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 32, 'chain_len': 150,
@@ -426,6 +712,50 @@ def gen_case_small():
     assert items[('golden', 1)] == items[('signature', 1)] ^ 1
     assert items[('interval', 0x001)] == items[('signature', 0)]
     assert items[('load_edge', 1)] == wm.K_ENTER + wm.slice_length(config)
+
+
+
+def generated(case, folder):
+    path = Path(folder) / f'{case["name"]}.json'
+    path.write_text(json.dumps(case))
+    out = Path(folder) / case['name']
+    run = subprocess.run([sys.executable, str(HERE / 'gen_case.py'), str(path), str(out)],
+                         capture_output=True, text=True)
+    assert run.returncode == 0, run.stderr
+    lines = [line.split() for name in ('expect.txt', 'model.txt') for line in (out / name).read_text().splitlines()]
+    assert all(len(fields) == 3 for fields in lines)
+    return {(key, int(index, 16)): int(value, 16) for key, index, value in lines}
+
+
+@check
+def gen_case_los_small():
+    los = {'name': 'los', 'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 32, 'chain_len': 150, 'seed': 5,
+           'capture': {'launch': True, 'pulses': [3, 1, 4, 1], 'group_mask': 8}, 'diag': True, 'defect': 'stuck'}
+    loc = dict(los, name='loc', capture={'pulses': [1, 1, 1, 1], 'group_mask': 8})
+    refused = dict(los, name='refused', capture={'launch': True, 'stagger': True})
+    with tempfile.TemporaryDirectory() as folder:
+        items = generated(los, folder)
+        single = generated(loc, folder)
+        refusal = generated(refused, folder)
+
+    config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=32, capture=wm.Capture((3, 1, 4, 1), 8, False, True))
+    slice_length = 33 * 150 + 32 * 3 + 4
+    assert items[('reg', 0x008)] == 0x1413 | 8 << 16 | 1 << 21
+    assert items[('predict', 2)] == wm.predict(config) == 5 + 2 * slice_length + 27 == items[('final_predict', 0)]
+    assert items[('load_edge', 1)] == 5 + slice_length and items[('last_edge', 1)] == 5 + 2 * slice_length - 4
+    assert items[('diag_predict', 0)] == 5 + slice_length + 27
+    assert items[('fail_map', 0)] == 3 and items[('refused', 0)] == 0
+
+    # the defect and the goldens as in a LOC session of one pulse per group, but for the timing
+    timing = {'reg', 'predict', 'final_predict', 'load_edge', 'last_edge', 'diag_predict'}
+    assert {key for key in items if key[0] not in timing} == {key for key in single if key[0] not in timing}
+    differing = sorted({key[0] for key in items if key[0] not in timing and items[key] != single[key]})
+    assert differing == [], differing
+    assert sum(1 for key in items if key[0] == 'diag_row') == 150
+    assert items[('diag', 0)] & 1
+
+    assert refusal[('refused', 0)] == 1 and refusal[('err', 0)] == wm.ERR_CFG
+    assert refusal[('reg', 0x008)] == 0x2222 | 1 << 20 | 1 << 21
 
 
 def main():

@@ -25,7 +25,7 @@ WORD_BITS = 64
 # configuration words
 
 def k_min(capture):
-    return CAPTURE_OVERHEAD + (capture.train_length() + 2 * wm.SE_SETTLE + 1) // 2
+    return CAPTURE_OVERHEAD + (capture.loc_train_length() + 2 * wm.SE_SETTLE + 1) // 2
 
 
 def comp_cfg(chain_len, warmup, k, patterns, start=True, stop=False):

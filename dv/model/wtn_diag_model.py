@@ -14,10 +14,15 @@ SLOW_GROUP = 2
 DEFECTS = ('stuck', 'slow')
 
 
+cell_index = {}
+
+
 def defect_cells(cut, defect):
     """Scan cell indices of the defect's flop and, for the slow defect, of its input."""
-    _, cell_flops = cut_kyupy.load_circuit()
-    index = {name: cell for cell, name in enumerate(cell_flops)}
+    if not cell_index:
+        _, cell_flops = cut_kyupy.load_circuit()
+        cell_index.update({name: cell for cell, name in enumerate(cell_flops)})
+    index = cell_index
     if defect == 'stuck':
         return index[STUCK_FLOP], None
     if defect == 'slow':
@@ -25,49 +30,32 @@ def defect_cells(cut, defect):
     raise ValueError(f'defect {defect}')
 
 
-def capture_with_defect(cut, state, capture, defect):
-    """CutSim.capture with the testbench defect applied after every capture pulse of its group."""
-    state = np.asarray(state, dtype=np.uint8)
+def capture_with_defect(cut, state, capture, defect, first=None):
+    """CutSim.capture with the testbench defect applied after every capture pulse of its group.
+
+    In launch-on-shift, state is the launch state and first the state before the launch.
+    """
+    state = cut._check_state(state)
     count = state.shape[0]
-    if state.shape[1:] != (cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH) or count > cut.patterns:
-        raise ValueError(f'state shape {state.shape}')
     target, source = defect_cells(cut, defect)
     m = 4
     sim = cut._sim(m)
     mdim = sim.mdim
 
     # primary inputs as in an lbist capture: isolated, bypassed, x sources unknown
-    def sources(value, width):
-        if value is None:
-            return np.full((width, cut.patterns), cut_kyupy.X, dtype=np.uint8)
-        bits = np.zeros((width, cut.patterns), dtype=np.uint8)
-        bits[:, :count] = cut_kyupy._bits(value, width, count).T
-        return bits
-
-    inputs = {
-        'dom_iso_en': sources(1, 1),
-        'dom_mem_bypass': sources(1, 1),
-        'dom_hold_en': sources(1, 1),
-        'fn_in': sources(0, cut_kyupy.FN_IN_WIDTH),
-        'x_mem_data': sources(0, cut_kyupy.MEM_DATA_WIDTH),
-        'x_probe': sources(None, cut_kyupy.PROBE_WIDTH),
-        'dom_si': sources(0, cut_kyupy.CHAINS),
-        'dom_clk': sources(0, cut_kyupy.GROUPS),
-    }
-    sim.s[0, :, :mdim, :] = 0
-    for name, values in inputs.items():
-        sim.s[0, cut._port_locs(name, values.shape[0]), :mdim] = cut._to_bp(values, m)
-
-    flat = np.zeros((cut_kyupy.SCAN_CELLS, cut.patterns), dtype=np.uint8)
-    flat[:, :count] = state.reshape(count, cut_kyupy.SCAN_CELLS).T
-    cells = cut._to_bp(flat, m)
+    inputs = cut._inputs(count, True, True, 0, 0, None)
+    cells = cut._load(sim, m, inputs, state)
     other = cut._to_bp(np.full((len(cut.other_s_locs), cut.patterns), cut_kyupy.X, dtype=np.uint8), m)
 
-    # input of the slow flop after the two edges before the pulse; the edges
-    # between the last shift and the first pulse carry no pulse
+    # input of the slow flop after the two edges before the pulse: in LOC both follow the
+    # last shift and carry no pulse, in LOS they are the edge before the launch and the launch
     before = cells[source].copy() if source is not None else None
-    latest = before
-    for groups in cut_kyupy.pulse_schedule(capture.pulses, capture.group_mask, capture.stagger):
+    if source is not None and first is not None:
+        flat = np.zeros((cut.patterns,), dtype=np.uint8)
+        flat[:count] = np.asarray(first, dtype=np.uint8).reshape(count, cut_kyupy.SCAN_CELLS)[:, source]
+        before = cut._to_bp(flat[None], m)[0]
+    latest = cells[source].copy() if source is not None else None
+    for groups in capture.schedule():
         sim.s[0, cut.cell_s_locs, :mdim] = cells
         sim.s[0, cut.other_s_locs, :mdim] = other
         sim.s_to_c()
@@ -98,10 +86,12 @@ def capture_with_defect(cut, state, capture, defect):
 class DefectModel(wm.ResponseModel):
     """The response model with one testbench defect in the core under test."""
 
-    def __init__(self, defect, cut=None, batch=1024):
+    reads_first = True
+
+    def __init__(self, defect, cut=None, batch=1024, scan=None):
         if defect not in DEFECTS:
             raise ValueError(f'defect {defect}, expected one of {DEFECTS}')
-        super().__init__(cut, batch)
+        super().__init__(cut, batch, scan)
         self.defect = defect
 
     def _capture(self, loaded, capture):
@@ -110,4 +100,13 @@ class DefectModel(wm.ResponseModel):
         for start in range(0, loaded.shape[0], cut.patterns):
             part = loaded[start:start + cut.patterns]
             out[start:start + part.shape[0]] = capture_with_defect(cut, part, capture, self.defect)
+        return out
+
+    def _los_capture(self, first, launched, capture):
+        cut = self.scan_cut(launched.shape[0])
+        out = np.empty_like(launched)
+        for start in range(0, launched.shape[0], cut.patterns):
+            stop = start + cut.patterns
+            out[start:stop] = capture_with_defect(cut, launched[start:stop], capture, self.defect,
+                                                  first[start:stop])
         return out

@@ -26,6 +26,10 @@ K_SLICE = 4
 K_EXIT_FIXED = 11
 SE_SETTLE = 2
 
+# launch-on-shift: one capture pulse after the launch, then two edges without a pulse
+LOS_TRAIN = 1
+LOS_IDLE = 2
+
 # exit edges from x0: reset asserted, test mode and bypass off, isolation and hold off
 EXIT_RESET = 2
 EXIT_TEST_OFF = 10
@@ -244,22 +248,31 @@ class Capture:
     pulses: tuple = (2, 2, 2, 2)
     group_mask: int = 0
     stagger: bool = False
+    launch: bool = False
 
     def active(self):
         return [group for group in range(GROUPS) if not (self.group_mask >> group) & 1]
 
-    def train_length(self):
+    def loc_train_length(self):
+        """Launch-on-capture train, which ATE sessions and K_MIN use whatever launch holds."""
         counts = [self.pulses[group] for group in self.active()]
         if not counts:
             return 0
         return sum(counts) if self.stagger else max(counts)
 
+    def train_length(self):
+        return LOS_TRAIN if self.launch else self.loc_train_length()
+
     def window(self):
+        if self.launch:
+            return LOS_TRAIN + LOS_IDLE
         return self.train_length() + 2 * SE_SETTLE
 
     def schedule(self):
         """Groups pulsed in each train cycle."""
         active = self.active()
+        if self.launch:
+            return [tuple(active)]
         if self.stagger:
             return [(group,) for group in active for _ in range(self.pulses[group])]
         length = self.train_length()
@@ -293,6 +306,7 @@ class Config:
             capture |= (self.capture.pulses[group] & 0xF) << (4 * group)
         capture |= (self.capture.group_mask & 0xF) << 16
         capture |= int(self.capture.stagger) << 20
+        capture |= int(self.capture.launch) << 21
         qch = ((self.qch_retries & 0xF) | ((self.retry_wait & 0xFF) << 8)
                | ((self.reset_hold & 0xFF) << 16) | (int(self.wake_abort) << 31))
         otp = (self.otp_retries & 0xF) | ((self.pready_timeout & 0xFF) << 8)
@@ -355,6 +369,8 @@ def config_errors(config, op=OP_RUN):
             errors.append(f'pulses[{group}] {config.capture.pulses[group]}')
     if config.capture.group_mask & 0xF == 0xF:
         errors.append('every group masked')
+    if config.capture.launch and config.capture.stagger:
+        errors.append('launch-on-shift with stagger')
     if config.reset_hold < 1:
         errors.append('reset_hold 0')
     if config.qtimeout < 1:
@@ -413,6 +429,10 @@ class XError(Exception):
     pass
 
 
+class ModelError(Exception):
+    pass
+
+
 @dataclass
 class SliceResult:
     signature: int
@@ -421,13 +441,31 @@ class SliceResult:
     unload: np.ndarray = None
 
 
+def shifted(state, bits):
+    """Scan state after shifting rows bits [k, CHAINS] into every chain, the first row first."""
+    count = bits.shape[0]
+    out = np.empty_like(state)
+    out[:, count:] = state[:, :MAX_CHAIN_LEN - count]
+    out[:, :count] = bits[::-1].T
+    return out
+
+
 class ResponseModel:
     """Slices of a session through the core under test, simulated by kyupy in four-valued logic."""
 
-    def __init__(self, cut=None, batch=1024):
+    # a launch-on-shift capture that reads the state before the launch, as a slow defect does
+    reads_first = False
+
+    # Up to this many patterns the scan netlist runs them one at a time, because that takes less
+    # than building its batched simulator.
+    scan_single_max = 64
+
+    def __init__(self, cut=None, batch=1024, scan=None):
         self.batch = batch
         self._cut = cut
         self._single = None
+        self._scan = scan
+        self._scan_single = None
 
     def cut(self, patterns):
         import wtn_sim4
@@ -438,6 +476,16 @@ class ResponseModel:
         if self._single is None:
             self._single = wtn_sim4.fast_cut(1)
         return self._single
+
+    def scan_cut(self, patterns):
+        import wtn_sim4
+        if patterns > self.scan_single_max:
+            if self._scan is None:
+                self._scan = wtn_sim4.fast_scan(self.batch)
+            return self._scan
+        if self._scan_single is None:
+            self._scan_single = wtn_sim4.fast_scan(1)
+        return self._scan_single
 
     def reset_state(self):
         import cut_kyupy
@@ -460,6 +508,55 @@ class ResponseModel:
                 iso=True, bypass=True, fn_in=None, mem_data=None, probe=None)
         return out
 
+    def _launch(self, first, scan_in):
+        """Launch state: the last shift of a load window on the scan netlist, dom_se = 1."""
+        cut = self.scan_cut(first.shape[0])
+        out = np.empty_like(first)
+        for start in range(0, first.shape[0], cut.patterns):
+            stop = start + cut.patterns
+            out[start:stop] = cut.shift(first[start:stop], scan_in[start:stop])
+        return out
+
+    def _los_capture(self, first, launched, capture):
+        """Response one edge after the launch, dom_se = 0, one pulse on every unmasked group."""
+        cut = self.scan_cut(launched.shape[0])
+        out = np.empty_like(launched)
+        for start in range(0, launched.shape[0], cut.patterns):
+            part = launched[start:start + cut.patterns]
+            out[start:start + part.shape[0]] = cut.clock(part, capture.schedule(), iso=True, bypass=True,
+                                                         fn_in=None, mem_data=None, probe=None)
+        return out
+
+    @staticmethod
+    def _check_launch(launched, loaded):
+        if np.array_equal(launched, loaded):
+            return
+        pattern, chain, cell = (int(value) for value in np.argwhere(launched != loaded)[0])
+        raise ModelError(f'pattern {pattern}, chain {chain}, cell {cell}: the scan-path shift '
+                         f'gives {launched[pattern, chain, cell]}, the scan-in stream {loaded[pattern, chain, cell]}')
+
+    def _los_full_length(self, loaded, last_shifts, befores, capture):
+        """Responses of fully reloaded patterns; befores maps the first pattern of a slice to its start state."""
+        # Before the launch a chain's last cell holds the previous response's first cell. The first
+        # launch runs with that cell at X, and a launch state equal to the stream shows that it does
+        # not depend on it, so every pattern is captured at once. The launch then runs again from
+        # the complete state.
+        first = np.empty_like(loaded)
+        first[:, :, :-1] = loaded[:, :, 1:]
+        first[:, :, -1] = 2
+        launched = self._launch(first, last_shifts)
+        self._check_launch(launched, loaded)
+        captured = self._los_capture(first, launched, capture)
+
+        first[1:, :, -1] = captured[:-1, :, 0]
+        for pattern, state in befores.items():
+            first[pattern, :, -1] = state[:, 0]
+        launched = self._launch(first, last_shifts)
+        self._check_launch(launched, loaded)
+        if self.reads_first:
+            captured = self._los_capture(first, launched, capture)
+        return captured
+
     def loaded_states(self, stream, pats, chain_len):
         """Scan state after every load window for chain_len = MAX_CHAIN_LEN (no carried tail)."""
         windows = stream[:pats * chain_len].reshape(pats, chain_len, CHAINS)
@@ -469,20 +566,39 @@ class ResponseModel:
         """Signature, interval signatures and end state of one slice started from state 'before'."""
         pats = config.pats
         length = config.chain_len
+        launch = config.capture.launch
         stream = scan_in_stream(seed, (pats + 1) * length)
         mask_bits = np.asarray(mask_bits, dtype=np.uint8)
 
         if length == MAX_CHAIN_LEN:
-            captured = self._capture(self.loaded_states(stream, pats, length), config.capture)
+            loaded = self.loaded_states(stream, pats, length)
+            if launch:
+                last_shifts = stream[length - 1:pats * length:length]
+                captured = self._los_full_length(loaded, last_shifts, {0: before}, config.capture)
+            else:
+                captured = self._capture(loaded, config.capture)
         else:
             captured = np.empty((pats, CHAINS, MAX_CHAIN_LEN), dtype=np.uint8)
+            firsts = np.empty_like(captured) if launch else None
+            loads = np.empty_like(captured) if launch else None
             state = before
             for pattern in range(pats):
-                loaded = np.empty_like(state)
-                loaded[:, length:] = state[:, :MAX_CHAIN_LEN - length]
-                loaded[:, :length] = stream[pattern * length:(pattern + 1) * length][::-1].T
-                state = self._capture(loaded[None], config.capture)[0]
+                window = stream[pattern * length:(pattern + 1) * length]
+                loaded = shifted(state, window)[None]
+                if launch:
+                    first = shifted(state, window[:-1])[None]
+                    firsts[pattern], loads[pattern] = first[0], loaded[0]
+                    state = self._los_capture(first, loaded, config.capture)[0]
+                else:
+                    state = self._capture(loaded, config.capture)[0]
                 captured[pattern] = state
+
+            # With chain tails each launch waits for the previous response, so the patterns are
+            # captured from the stream's load and their launch shifts run together afterwards.
+            # A launch state that differs from that load raises.
+            if launch:
+                launched = self._launch(firsts, stream[length - 1:pats * length:length])
+                self._check_launch(launched, loads)
 
         # unload of pattern p in window p+1, tail cell first
         unload = captured[:, :, MAX_CHAIN_LEN - 1:MAX_CHAIN_LEN - 1 - length:-1] if length < MAX_CHAIN_LEN \
@@ -506,7 +622,7 @@ class ResponseModel:
         state = self.reset_state() if before is None else before
         results = []
         if config.chain_len == MAX_CHAIN_LEN and len(slices) > 1:
-            return self._run_full_length(slices, config, keep_unload)
+            return self._run_full_length(slices, config, state, keep_unload)
         for seed, mask_bits in slices:
             result = self.run_slice(seed, mask_bits, config, state)
             if not keep_unload:
@@ -515,13 +631,20 @@ class ResponseModel:
             state = result.final_state
         return results
 
-    def _run_full_length(self, slices, config, keep_unload=False):
+    def _run_full_length(self, slices, config, before, keep_unload=False):
         # chains are fully reloaded every window, so the slices are independent and batched together
         pats = config.pats
         length = config.chain_len
         streams = [scan_in_stream(seed, (pats + 1) * length) for seed, _ in slices]
         loaded = np.concatenate([self.loaded_states(stream, pats, length) for stream in streams])
-        captured = self._capture(loaded, config.capture)
+        if config.capture.launch:
+            last_shifts = np.concatenate([stream[length - 1:pats * length:length] for stream in streams])
+            befores = {0: before}
+            for index in range(1, len(slices)):
+                befores[index * pats] = streams[index - 1][pats * length:][::-1].T
+            captured = self._los_full_length(loaded, last_shifts, befores, config.capture)
+        else:
+            captured = self._capture(loaded, config.capture)
         results = []
         for index, (seed, mask_bits) in enumerate(slices):
             part = captured[index * pats:(index + 1) * pats]

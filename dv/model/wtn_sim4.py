@@ -200,3 +200,9 @@ def fast_cut(patterns, netlist=cut_kyupy.NETLIST):
     cut = cut_kyupy.CutSim(netlist, patterns=patterns)
     compile_sim(cut._sim(4))
     return cut
+
+
+def fast_scan(patterns, netlist=cut_kyupy.SCAN_NETLIST):
+    cut = cut_kyupy.ScanSim(netlist, patterns=patterns)
+    compile_sim(cut._sim(4))
+    return cut

@@ -1,12 +1,18 @@
 CUT_BUILD := build/cut
 CUT_RTL := $(shell cat dv/cut/cut.f)
 CUT_NETLIST := $(CUT_BUILD)/cut_capture.v
+CUT_SCAN_NETLIST := $(CUT_BUILD)/cut_scan.v
 CUT_CHECK_SIM := $(CUT_BUILD)/cut_check/obj/cut_check_tb
 CUT_CHECK_SEED ?= 1
 
 $(CUT_NETLIST): $(CUT_RTL) dv/cut/cut_capture.sv dv/model/synth_cut.ys
 	mkdir -p $(CUT_BUILD)
 	yosys -q -l $(CUT_BUILD)/synth.log -s dv/model/synth_cut.ys
+
+# the same core with dom_se as an input, for the launch shift of launch-on-shift
+$(CUT_SCAN_NETLIST): $(CUT_RTL) dv/cut/cut_scan.sv dv/model/synth_cut_scan.ys
+	mkdir -p $(CUT_BUILD)
+	yosys -q -l $(CUT_BUILD)/synth_scan.log -s dv/model/synth_cut_scan.ys
 
 $(CUT_CHECK_SIM): $(CUT_RTL) dv/cut/cut_hold_check.sv dv/cut/cut_bind.sv dv/tests/cut_check/cut_check_tb.sv
 	mkdir -p $(CUT_BUILD)/cut_check/obj
