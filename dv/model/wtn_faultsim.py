@@ -12,6 +12,7 @@ import numpy as np
 import cut_kyupy
 import gen_case
 import wtn_model as wm
+import wtn_sim4
 
 ROOT = Path(__file__).resolve().parents[2]
 SESSION_CASE = ROOT / 'dv' / 'tests' / 'cases' / 'keyon_32.json'
@@ -26,6 +27,7 @@ PORTS_HIGH = ('dom_iso_en', 'dom_mem_bypass', 'dom_hold_en')
 STUCK_AT = 0
 TRANSITION = 1
 MODEL_NAMES = {STUCK_AT: 'stuck-at', TRANSITION: 'transition'}
+LOS_NAME = 'launch-on-shift transition'
 
 # coverage targets of the specification, in percent, and the session length they hold at
 TARGETS = {STUCK_AT: 95.0, TRANSITION: 85.0}
@@ -64,12 +66,18 @@ class Graph:
         inputs = [node for node in circuit.io_nodes if node.kind == 'input']
         outputs = [node for node in circuit.io_nodes if node.kind == 'output']
         self.flop_nodes = [node for node in circuit.nodes if node.kind == 'DFF']
-        self.gate_nodes = []
+
+        # kyupy's topological order changes from run to run, so the gates are sorted by level and
+        # name to keep the fault list, and the samples drawn from it, the same for a seed
+        depth = {}
         for node in circuit.topological_order():
             if node.kind in OPS:
-                self.gate_nodes.append(node)
+                depth[node] = 1 + max(depth.get(_source(line), 0) for line in node.ins)
             elif node.kind not in ('__fork__', 'input', 'output', 'DFF'):
                 raise ValueError(f'no model for cell {node.name} of kind {node.kind}')
+        self.gate_nodes = sorted(depth, key=lambda node: (depth[node], node.name))
+        if len({node.name for node in self.gate_nodes}) != len(self.gate_nodes):
+            raise ValueError('gate names are not unique')
 
         # nets: 0 is a constant zero for unused gate pins, then inputs, flops and gates
         self.net_of = {}
@@ -115,6 +123,8 @@ class Graph:
         else:
             raise ValueError(f'unobserved {unobserved}')
         self.flop_observed = ((self.flop_scan >= 0) & ~hidden).astype(np.uint8)
+        self.cell_flop = np.zeros(cut_kyupy.SCAN_CELLS, dtype=np.int64)
+        self.cell_flop[self.flop_scan[self.flop_scan >= 0]] = np.nonzero(self.flop_scan >= 0)[0]
 
         # readers of every net: gates as 0..gates-1, flop data pins as gates+flop
         readers = [[] for _ in range(nets)]
@@ -151,6 +161,30 @@ class Graph:
             regions[net] = (_region(self.flop_nodes[reader - gates].name) if reader >= gates
                             else regions[self.gate_out[reader]])
         return regions
+
+    def observed_in_groups(self, group_mask):
+        """Observed flops that take a capture pulse with the given group mask."""
+        groups = np.where(self.flop_scan >= 0, self.flop_scan // cut_kyupy.GROUP_CELLS, -1)
+        pulsed = np.array([not (group_mask >> group) & 1 if group >= 0 else False for group in groups])
+        return (self.flop_observed & pulsed).astype(np.uint8)
+
+    def unscanned_reach(self):
+        """Scan cell data pins in the fan-out cone of the unscanned flops."""
+        gates = len(self.gate_nodes)
+        seen = np.zeros(len(self.net_names), dtype=bool)
+        pending = list(self.flop_q[self.flop_scan < 0])
+        reached = set()
+        while pending:
+            net = pending.pop()
+            if seen[net]:
+                continue
+            seen[net] = True
+            for reader, _ in self.readers[net]:
+                if reader < gates:
+                    pending.append(self.gate_out[reader])
+                elif self.flop_scan[reader - gates] >= 0:
+                    reached.add(reader - gates)
+        return sorted(reached)
 
     def excluded_faults(self):
         """Faults on the input ports, which hold constant values in the capture netlist."""
@@ -223,23 +257,45 @@ def pack_patterns(states):
     return np.ascontiguousarray(packed.transpose(0, 2, 1)).view('<u8')[..., 0]
 
 
+def unpack_words(words, patterns):
+    """Words [words, signals] to bits [patterns, signals]."""
+    words = np.ascontiguousarray(words)
+    bits = np.unpackbits(words.view(np.uint8).reshape(words.shape[0], words.shape[1], 8), axis=2,
+                         bitorder='little')
+    return bits.transpose(0, 2, 1).reshape(-1, words.shape[1])[:patterns]
+
+
+def pattern_bits(frame, nets, pattern):
+    """Values of nets in one pattern of a frame."""
+    word = frame[pattern // WORD, nets]
+    return ((word >> np.uint64(pattern % WORD)) & np.uint64(1)).astype(np.uint8)
+
+
+def valid_words(words, patterns):
+    valid = np.full(words, ALL_ONES, dtype=np.uint64)
+    if patterns % WORD:
+        valid[-1] = np.uint64((1 << (patterns % WORD)) - 1)
+    return valid
+
+
+def frame_values(graph, cell_words):
+    """Fault-free value of every net with the scan cells at cell_words and the unscanned flops at 0."""
+    values = np.zeros((cell_words.shape[0], len(graph.net_names)), dtype=np.uint64)
+    for name in PORTS_HIGH:
+        values[:, graph.input_nets[name]] = ALL_ONES
+    scan = graph.flop_scan >= 0
+    values[:, graph.flop_q[scan]] = cell_words[:, graph.flop_scan[scan]]
+    _good_frame(graph.gate_op, graph.gate_in, graph.gate_out, values)
+    return values
+
+
 class GoodMachine:
-    """Values of every net in the launch frame and the capture frame, 64 patterns per word."""
+    """Launch-on-capture: values of every net in the launch frame and the capture frame, 64 patterns per word."""
 
     def __init__(self, graph, cell_words, patterns):
-        words = cell_words.shape[0]
-        nets = len(graph.net_names)
         self.patterns = patterns
-        self.valid = np.full(words, ALL_ONES, dtype=np.uint64)
-        if patterns % WORD:
-            self.valid[-1] = np.uint64((1 << (patterns % WORD)) - 1)
-
-        self.frame1 = np.zeros((words, nets), dtype=np.uint64)
-        for name in PORTS_HIGH:
-            self.frame1[:, graph.input_nets[name]] = ALL_ONES
-        scan = graph.flop_scan >= 0
-        self.frame1[:, graph.flop_q[scan]] = cell_words[:, graph.flop_scan[scan]]
-        _good_frame(graph.gate_op, graph.gate_in, graph.gate_out, self.frame1)
+        self.valid = valid_words(cell_words.shape[0], patterns)
+        self.frame1 = frame_values(graph, cell_words)
 
         # every group pulses twice, so every flop, the unscanned ones too, takes its data pin
         self.frame2 = self.frame1.copy()
@@ -248,14 +304,77 @@ class GoodMachine:
 
     def captured(self, graph):
         """Scan cell values after the second pulse as [patterns, SCAN_CELLS]."""
-        scan = np.nonzero(graph.flop_scan >= 0)[0]
-        words = np.ascontiguousarray(self.frame2[:, graph.flop_d[scan]])
-        bits = np.unpackbits(words.view(np.uint8).reshape(words.shape[0], len(scan), 8), axis=2,
-                             bitorder='little')
-        bits = bits.transpose(0, 2, 1).reshape(-1, len(scan))[:self.patterns]
-        out = np.zeros((self.patterns, cut_kyupy.SCAN_CELLS), dtype=np.uint8)
-        out[:, graph.flop_scan[scan]] = bits
-        return out
+        return unpack_words(self.frame2[:, graph.flop_d[graph.cell_flop]], self.patterns)
+
+
+def launch_states(loaded, tails):
+    """Scan states before the last shift edge of each load window. Every cell holds what the shift
+    moves into its successor, and the last cell the bit of tails that leaves the chain at that edge."""
+    first = np.empty_like(loaded)
+    first[:, :, :-1] = loaded[:, :, 1:]
+    first[:, :, -1] = tails
+    return first
+
+
+def slice_starts(streams, config):
+    """Head cell of every chain before each slice: the reset state, then the previous slice's end,
+    which its unload window filled from the stream."""
+    heads = [wm.ResponseModel().reset_state()[:, 0]]
+    for stream in streams[:-1]:
+        end = stream[config.pats * config.chain_len:][::-1].T
+        heads.append(end[:, 0])
+    return np.array(heads, dtype=np.uint8)
+
+
+class ShiftLaunchMachine:
+    """Launch-on-shift: values of every net under V1, the scan state before the last shift edge of a
+    load window, and under V2, the loaded pattern after it, 64 patterns per word."""
+
+    CHUNK = 1024
+
+    def __init__(self, graph, loaded, starts, pats, group_mask):
+        patterns = loaded.shape[0]
+        self.patterns = patterns
+        self.group_mask = group_mask
+        self.frame2 = frame_values(graph, pack_patterns(loaded))
+        self.valid = valid_words(self.frame2.shape[0], patterns)
+
+        # cell 0 of a response leaves its chain at the launch of the next pattern
+        heads = self.captured(graph, loaded, np.arange(cut_kyupy.CHAINS) * cut_kyupy.CHAIN_LENGTH)
+        tails = np.empty_like(heads)
+        tails[1:] = heads[:-1]
+        tails[::pats] = starts
+        if tails.max() > 1:
+            raise ValueError('an unknown value leaves a chain at a launch')
+        words = [pack_patterns(launch_states(loaded[start:start + self.CHUNK], tails[start:start + self.CHUNK]))
+                 for start in range(0, patterns, self.CHUNK)]
+        self.frame1 = frame_values(graph, np.concatenate(words))
+
+    def captured(self, graph, loaded, cells=None, patterns=None):
+        """Scan cell values one edge after the launch as [patterns, cells]. Masked groups take no
+        pulse and keep the loaded pattern."""
+        cells = np.arange(cut_kyupy.SCAN_CELLS) if cells is None else cells
+        patterns = self.patterns if patterns is None else patterns
+        words = -(-patterns // WORD)
+        bits = unpack_words(self.frame2[:words, graph.flop_d[graph.cell_flop[cells]]], patterns)
+        held = ((self.group_mask >> (cells // cut_kyupy.GROUP_CELLS)) & 1).astype(bool)
+        bits[:, held] = loaded[:patterns].reshape(patterns, -1)[:, cells[held]]
+        return bits
+
+    def launch_cells(self, graph, patterns):
+        """V1 of the first patterns as [patterns, CHAINS, CHAIN_LENGTH]."""
+        words = -(-patterns // WORD)
+        bits = unpack_words(self.frame1[:words, graph.flop_q[graph.cell_flop]], patterns)
+        return bits.reshape(patterns, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH)
+
+    def pattern(self, graph, loaded, pattern):
+        """V1 and the response of one pattern, each [CHAINS, CHAIN_LENGTH]."""
+        shape = (cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH)
+        first = pattern_bits(self.frame1, graph.flop_q[graph.cell_flop], pattern).reshape(shape)
+        response = pattern_bits(self.frame2, graph.flop_d[graph.cell_flop], pattern)
+        held = ((self.group_mask >> (np.arange(cut_kyupy.SCAN_CELLS) // cut_kyupy.GROUP_CELLS)) & 1).astype(bool)
+        response[held] = loaded[pattern].reshape(-1)[held]
+        return first, response.reshape(shape)
 
 
 # fault simulation
@@ -416,14 +535,15 @@ def _simulate(model, fault_net, fault_reader, fault_pin, fault_value, words, val
                 break
 
 
-def simulate(graph, machine, model, sites, values, words=None):
+def simulate(graph, machine, model, sites, values, words=None, observed=None):
     """First detecting pattern of every fault, -1 where undetected."""
     words = machine.frame1.shape[0] if words is None else words
+    observed = graph.flop_observed if observed is None else observed
     first = np.zeros(len(sites), dtype=np.int64)
     width = int(np.bincount(graph.gate_level).max())
     _simulate(model, sites[:, 0].copy(), sites[:, 1].copy(), sites[:, 2].copy(), values, words, machine.valid,
               graph.gate_op, graph.gate_in, graph.gate_out, graph.gate_level, width,
-              graph.fan_start, graph.fan_reader, graph.fan_pin, graph.flop_q, graph.flop_observed,
+              graph.fan_start, graph.fan_reader, graph.fan_pin, graph.flop_q, observed,
               machine.frame1, machine.frame2, first)
     return first
 
@@ -431,61 +551,142 @@ def simulate(graph, machine, model, sites, values, words=None):
 # patterns
 
 def session_patterns(case_path=SESSION_CASE, slices=None):
-    """Loaded scan states of every pattern of a key-on session, slice by slice."""
+    """Loaded scan states of every pattern of a key-on session, slice by slice, and each slice's
+    scan-in stream."""
     case, config = gen_case.load_case(case_path)
     if config.chain_len != wm.MAX_CHAIN_LEN:
         raise ValueError('the fault simulation assumes fully reloaded chains')
     seeds = gen_case.slice_seeds(case)
     count = config.slices if slices is None else slices
     model = wm.ResponseModel()
-    states = []
-    for index in range(count):
-        stream = wm.scan_in_stream(seeds[index], (config.pats + 1) * config.chain_len)
-        states.append(model.loaded_states(stream, config.pats, config.chain_len))
-    return np.concatenate(states), config, seeds[:count]
+    streams = [wm.scan_in_stream(seeds[index], (config.pats + 1) * config.chain_len) for index in range(count)]
+    states = [model.loaded_states(stream, config.pats, config.chain_len) for stream in streams]
+    return np.concatenate(states), config, seeds[:count], streams
 
 
 # cross-checks
 
-def check_good_machine(graph, states, patterns=cut_kyupy.BATCH):
+def check_good_machine(graph, states, two_valued, four_valued, patterns=cut_kyupy.BATCH):
     """Compares the fault-free capture with CutSim; returns (mismatching bits, X cells outside masked chains)."""
-    import wtn_sim4
     batch = np.ascontiguousarray(states[:patterns])
     machine = GoodMachine(graph, pack_patterns(batch), patterns)
     mine = machine.captured(graph).reshape(patterns, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH)
+    return _compare_capture(mine, batch, two_valued, four_valued, (2, 2, 2, 2), 0)
 
-    two_valued = cut_kyupy.CutSim(patterns=patterns).capture(batch, (2, 2, 2, 2), probe=0)
-    mismatches = int((two_valued != mine).sum())
+
+def _compare_capture(mine, batch, two_valued, four_valued, pulses, group_mask):
+    theirs = two_valued.capture(batch, pulses, group_mask, probe=0)
+    mismatches = int((theirs != mine).sum())
 
     # probes and unscanned flops unknown
-    four_valued = wtn_sim4.fast_cut(patterns).capture(batch, (2, 2, 2, 2), probe=None)
+    unknown_capture = four_valued.capture(batch, pulses, group_mask, probe=None)
     masked = np.isin(np.arange(cut_kyupy.CHAINS), cut_kyupy.X_CHAINS)
-    unknown = four_valued == cut_kyupy.X
+    unknown = unknown_capture == cut_kyupy.X
     x_cells = int(unknown[:, ~masked].sum())
-    mismatches += int(((four_valued != mine) & ~unknown)[:, ~masked].sum())
+    mismatches += int(((unknown_capture != mine) & ~unknown)[:, ~masked].sum())
     return mismatches, x_cells
+
+
+def check_shift_launch(graph, machine, loaded, two_valued, four_valued, patterns=cut_kyupy.BATCH):
+    """Compares the launch-on-shift capture of the first patterns with CutSim's single pulse on the
+    unmasked groups; returns (mismatching bits, X cells outside masked chains)."""
+    batch = np.ascontiguousarray(loaded[:patterns])
+    mine = machine.captured(graph, loaded, patterns=patterns)
+    mine = mine.reshape(patterns, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH)
+    return _compare_capture(mine, batch, two_valued, four_valued, (1,) * cut_kyupy.GROUPS, machine.group_mask)
+
+
+def shift_by_shift(two_valued, stream, state, windows, pats, group_mask):
+    """Clocks the chains one shift edge at a time through consecutive windows of a slice, from the
+    state at the start of the first. Each window gives (window, state before its last shift edge,
+    state after it, bits shifted out [CHAIN_LENGTH, CHAINS], response)."""
+    length = cut_kyupy.CHAIN_LENGTH
+    steps = []
+    for window in windows:
+        unloaded = np.empty((length, cut_kyupy.CHAINS), dtype=np.uint8)
+        for shift in range(length):
+            if shift == length - 1:
+                first = state.copy()
+            unloaded[shift] = state[:, -1]
+            state = np.concatenate([stream[window * length + shift][:, None], state[:, :-1]], axis=1)
+        loaded = state.copy()
+        if window < pats:
+            state = two_valued.capture(loaded[None], (1,) * cut_kyupy.GROUPS, group_mask, probe=0)[0]
+        steps.append((window, first, loaded, unloaded, state.copy()))
+    return steps, state
+
+
+def check_launch_states(graph, machine, loaded, streams, config, two_valued):
+    """Clocks the first windows of the session, and the end of the first slice into the second,
+    shift by shift. V2 must equal the model's loaded state, V1 and the response the machine's, and
+    each window must unload the state before it tail cell first, as the model's unload does.
+    Returns (patterns compared, mismatch descriptions)."""
+    pats = config.pats
+    runs = [(wm.ResponseModel().reset_state(), [(0, range(0, 4))])]
+    if len(streams) > 1:
+        # the unknown start state has left the chains by the second launch
+        unknown = np.full((cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH), cut_kyupy.X, dtype=np.uint8)
+        runs.append((unknown, [(0, range(pats - 3, pats + 1)), (1, range(0, 3))]))
+    errors = []
+    compared = 0
+    for number, (state, parts) in enumerate(runs):
+        previous = None
+        for slice_index, windows in parts:
+            steps, state = shift_by_shift(two_valued, streams[slice_index], state, windows, pats,
+                                          machine.group_mask)
+            for window, first, after, unloaded, response in steps:
+                if previous is not None and not np.array_equal(unloaded, previous[:, ::-1].T):
+                    errors.append(f'slice {slice_index} window {window}: the unload is not the state before it, '
+                                  f'tail cell first')
+                skip = window == pats or (number == 1 and previous is None)
+                previous = response
+                if skip:
+                    continue
+                compared += 1
+                pattern = slice_index * pats + window
+                mine_first, mine_response = machine.pattern(graph, loaded, pattern)
+                for label, theirs, mine in (('V2', after, loaded[pattern]), ('V1', first, mine_first),
+                                            ('response', response, mine_response)):
+                    wrong = int((theirs != mine).sum())
+                    if wrong:
+                        errors.append(f'pattern {pattern}: {label} differs in {wrong} cells')
+    return compared, errors
 
 
 class KyupyInjection:
     """First detecting pattern of single faults by kyupy's own two-valued simulator, which injects
     a fault on one line of its full-circuit propagation."""
 
-    def __init__(self, graph, states):
+    def __init__(self, graph, patterns=cut_kyupy.BATCH):
         from kyupy.logic_sim import LogicSim
         self.graph = graph
-        self.patterns = states.shape[0]
+        self.patterns = patterns
         self.cut = cut_kyupy.CutSim(patterns=self.patterns)
         self.sim = LogicSim(graph.circuit, sims=self.patterns, m=2)
         self.nbytes = self.sim.c.shape[-1]
         self.sim.s[0, :, 0, :] = 0
         for name in PORTS_HIGH:
             self.sim.s[0, self.cut.port_s_locs[name], 0, :] = 255
-        self.cells = np.packbits(states.reshape(self.patterns, -1).T, axis=-1, bitorder='little')
         self.other = np.zeros((len(self.cut.other_s_locs), self.nbytes), dtype=np.uint8)
-        self.observed = np.zeros(cut_kyupy.SCAN_CELLS, dtype=bool)
-        self.observed[graph.flop_scan[graph.flop_observed == 1]] = True
 
-        self.launched = self._frame(self.cells, self.other)
+    def _pack(self, states):
+        if states.shape[0] != self.patterns:
+            raise ValueError(f'{states.shape[0]} patterns for a simulator of {self.patterns}')
+        return np.packbits(states.reshape(self.patterns, -1).T, axis=-1, bitorder='little')
+
+    def load(self, states, first=None, observed=None):
+        """Fault-free frames: launch-on-capture from the loaded states, or launch-on-shift from the
+        states before the launch (first) to the loaded states."""
+        self.cells = self._pack(states)
+        observed = self.graph.flop_observed if observed is None else observed
+        self.observed = np.zeros(cut_kyupy.SCAN_CELLS, dtype=bool)
+        self.observed[self.graph.flop_scan[observed == 1]] = True
+        self.shift_launch = first is not None
+        if self.shift_launch:
+            self._frame(self._pack(first), self.other)
+            self.launched = (self.cells, self.other)
+        else:
+            self.launched = self._frame(self.cells, self.other)
         self.launch_c = self.sim.c.copy()
         self.good = self._frame(*self.launched)[0]
         self.capture_c = self.sim.c.copy()
@@ -502,6 +703,8 @@ class KyupyInjection:
     def first_detection(self, model, site, value):
         line = self.graph.site_line(*site)
         if model == STUCK_AT:
+            if self.shift_launch:
+                raise ValueError('no stuck-at model under launch-on-shift')
             fault = dict(fault_line=line, fault_mask=np.full(self.nbytes, 255, dtype=np.uint8),
                          fault_model=int(value))
             bad = self._frame(*self._frame(self.cells, self.other, **fault), **fault)[0]
@@ -515,22 +718,16 @@ class KyupyInjection:
         return int(hits[0]) if len(hits) else -1
 
 
-def check_injection(graph, states, sites, values, count, seed):
+def check_injection(graph, machine, reference, models, sites, values, count, rng, words=None, observed=None):
     """Runs a fault sample through kyupy and through this simulator on one batch. Half of the
     sample is drawn from the faults that this simulator leaves undetected in the batch."""
-    patterns = cut_kyupy.BATCH
-    batch = np.ascontiguousarray(states[:patterns])
-    machine = GoodMachine(graph, pack_patterns(batch), patterns)
-    reference = KyupyInjection(graph, batch)
-    rng = np.random.default_rng(seed)
-
     # flop outputs without readers have no line in kyupy and cannot be detected
     has_line = np.array([graph.site_line(*site) is not None for site in sites])
     disagreements = []
     detected = 0
     checked = 0
-    for model in (STUCK_AT, TRANSITION):
-        everything = simulate(graph, machine, model, sites, values)
+    for model in models:
+        everything = simulate(graph, machine, model, sites, values, words, observed)
         missed = np.nonzero((everything < 0) & has_line)[0]
         pick = np.concatenate([rng.choice(np.nonzero(has_line)[0], size=count - count // 2, replace=False),
                                rng.choice(missed, size=min(count // 2, len(missed)), replace=False)])
@@ -566,6 +763,37 @@ def _interval(hits, total, z=1.96):
     centre = (share + z * z / (2 * total)) / (1 + z * z / total)
     half = z * np.sqrt(share * (1 - share) / total + z * z / (4 * total * total)) / (1 + z * z / total)
     return 100 * (centre - half), 100 * (centre + half)
+
+
+def summarize(graph, name, first, sites, values, patterns, seconds, sample):
+    """Prints the figures of one fault model; returns its report entry and the coverage that a
+    target is judged on, the low end of the confidence interval for a sample."""
+    undetected = first < 0
+    figure = coverage(first, patterns)
+    steps = sorted({count for count in (256, 1024, 4096) if count < patterns} | {patterns})
+    curve = ', '.join(f'{count}: {coverage(first, count):.2f}%' for count in steps)
+    print(f'{name}: {np.count_nonzero(~undetected)} of {len(first)} detected, {figure:.2f}% '
+          f'({curve}) in {seconds:.0f} s')
+    bound = figure
+    if sample:
+        bound, high = _interval(np.count_nonzero(~undetected), len(first))
+        print(f'  95% confidence interval {bound:.2f}% to {high:.2f}%')
+    on_stems = sites[:, 1] < 0
+    print(f'  stems {coverage(first[on_stems], patterns):.2f}%, '
+          f'fan-out branches {coverage(first[~on_stems], patterns):.2f}%')
+    regions = Counter(graph.net_region[net] for net in sites[undetected, 0])
+    totals = Counter(graph.net_region[net] for net in sites[:, 0])
+    print('  undetected by region: ' + ', '.join(f'{region.strip()} {regions[region]}/{totals[region]}'
+                                                 for region in sorted(regions)))
+    entry = {
+        'coverage': figure,
+        'stem_coverage': coverage(first[on_stems], patterns),
+        'detected': int(np.count_nonzero(~undetected)),
+        'curve': {str(count): coverage(first, count) for count in steps},
+        'undetected_by_region': dict(regions),
+        'undetected': [describe(graph, sites[index], values[index]) for index in np.nonzero(undetected)[0]],
+    }
+    return entry, bound
 
 
 def main():
@@ -604,19 +832,29 @@ def main():
         sites, values = sites[pick], values[pick]
         print(f'random sample of {args.sample} faults, seed {args.seed}')
 
-    states, config, seeds = session_patterns(args.case, args.slices)
+    states, config, seeds, streams = session_patterns(args.case, args.slices)
     patterns = states.shape[0]
     print(f'patterns: {patterns} ({patterns // config.pats} slices of {config.pats}, chain length '
           f'{config.chain_len}, capture pulses {config.capture.pulses})')
+    capture = config.capture
+    if tuple(capture.pulses) != (2, 2, 2, 2) or capture.group_mask or capture.stagger:
+        raise ValueError('the launch-on-capture frames need two pulses on every group, together')
 
-    mismatches, x_cells = check_good_machine(graph, states)
+    two_valued = cut_kyupy.CutSim(patterns=cut_kyupy.BATCH)
+    four_valued = wtn_sim4.fast_cut(cut_kyupy.BATCH)
+    mismatches, x_cells = check_good_machine(graph, states, two_valued, four_valued)
     check(mismatches == 0, f'fault-free capture of {cut_kyupy.BATCH} patterns equals CutSim '
           f'({mismatches} bits differ)')
     check(x_cells == 0, f'no X in unmasked chains with probes and unscanned flops unknown ({x_cells} cells)')
 
+    reference = None
     if args.check_faults:
-        disagreements, detected, checked = check_injection(graph, states, sites, values, args.check_faults,
-                                                           args.seed)
+        batch = np.ascontiguousarray(states[:cut_kyupy.BATCH])
+        reference = KyupyInjection(graph)
+        reference.load(batch)
+        disagreements, detected, checked = check_injection(
+            graph, GoodMachine(graph, pack_patterns(batch), cut_kyupy.BATCH), reference, (STUCK_AT, TRANSITION),
+            sites, values, args.check_faults, np.random.default_rng(args.seed))
         for entry in disagreements[:10]:
             print('  disagreement:', entry)
         check(not disagreements, f'first detecting pattern of {checked} sampled faults equals kyupy line '
@@ -631,37 +869,69 @@ def main():
     for model in (STUCK_AT, TRANSITION):
         began = time.time()
         first = simulate(graph, machine, model, sites, values)
-        undetected = first < 0
-        figure = coverage(first, patterns)
         name = MODEL_NAMES[model]
-        steps = sorted({count for count in (256, 1024, 4096) if count < patterns} | {patterns})
-        curve = ', '.join(f'{count}: {coverage(first, count):.2f}%' for count in steps)
-        print(f'{name}: {np.count_nonzero(~undetected)} of {len(first)} detected, {figure:.2f}% '
-              f'({curve}) in {time.time() - began:.0f} s')
-        bound = figure
-        if args.sample:
-            bound, high = _interval(np.count_nonzero(~undetected), len(first))
-            print(f'  95% confidence interval {bound:.2f}% to {high:.2f}%')
-        on_stems = sites[:, 1] < 0
-        print(f'  stems {coverage(first[on_stems], patterns):.2f}%, '
-              f'fan-out branches {coverage(first[~on_stems], patterns):.2f}%')
-        regions = Counter(graph.net_region[net] for net in sites[undetected, 0])
-        totals = Counter(graph.net_region[net] for net in sites[:, 0])
-        print('  undetected by region: ' + ', '.join(f'{region.strip()} {regions[region]}/{totals[region]}'
-                                                     for region in sorted(regions)))
-        report['models'][name] = {
-            'coverage': figure,
-            'stem_coverage': coverage(first[on_stems], patterns),
-            'detected': int(np.count_nonzero(~undetected)),
-            'curve': {str(count): coverage(first, count) for count in steps},
-            'undetected_by_region': dict(regions),
-            'undetected': [describe(graph, sites[index], values[index]) for index in np.nonzero(undetected)[0]],
-        }
+        report['models'][name], bound = summarize(graph, name, first, sites, values, patterns,
+                                                  time.time() - began, args.sample)
 
         # the target holds for the full session, and for a sample at the low end of its interval
+        figure = report['models'][name]['coverage']
         check(bound >= TARGETS[model] and patterns >= TARGET_PATTERNS,
               f'{name} coverage {figure:.2f}% at {patterns} patterns, specification {TARGETS[model]:.0f}% '
               f'at {TARGET_PATTERNS}')
+    del machine
+
+    # launch-on-shift over the same patterns, with no target of its own
+    mask = capture.group_mask
+    observed = graph.observed_in_groups(mask)
+    assumptions = [
+        'V1 is the scan state before the last shift edge of each load window, V2 the loaded pattern after '
+        'it. dom_se falls at that edge and every unmasked group takes one capture pulse one period later.',
+        f'The fault list is the one above, {len(sites)} faults on the functional nets of the capture '
+        'netlist. The scan-path multiplexers and the scan-enable tree are not in that netlist and are '
+        'not counted.',
+        'dom_se only selects the data of the flops in the core under test, so the functional nets '
+        'under V1 take the capture netlist values.',
+        'dom_se is assumed to reach every flop within the launch period.',
+        'The unscanned flops are 0 in both frames.',
+    ]
+    print(f'{LOS_NAME}, group mask {mask:#x}:')
+    for line in assumptions:
+        print(f'  {line}')
+    unscanned = int(np.count_nonzero(graph.flop_scan < 0))
+    reach = graph.unscanned_reach()
+    check(not reach, f'the {unscanned} unscanned flops reach no scan cell ({len(reach)} reached)')
+
+    los = ShiftLaunchMachine(graph, states, slice_starts(streams, config), config.pats, mask)
+    compared, errors = check_launch_states(graph, los, states, streams, config, two_valued)
+    for entry in errors[:10]:
+        print('  difference:', entry)
+    check(not errors, f'{compared} patterns clocked shift by shift: V2 equals the model\'s loaded state, V1 and '
+          f'the response the launch-on-shift frames, unloads tail cell first ({len(errors)} differences)')
+    mismatches, x_cells = check_shift_launch(graph, los, states, two_valued, four_valued)
+    check(mismatches == 0, f'launch-on-shift capture of {cut_kyupy.BATCH} patterns equals CutSim with one '
+          f'pulse on the unmasked groups ({mismatches} bits differ)')
+    check(x_cells == 0, f'no X in unmasked chains after the launch-on-shift capture with probes and '
+          f'unscanned flops unknown ({x_cells} cells)')
+    if args.check_faults:
+        batch = np.ascontiguousarray(states[:cut_kyupy.BATCH])
+        reference.load(batch, los.launch_cells(graph, cut_kyupy.BATCH), observed)
+        disagreements, detected, checked = check_injection(
+            graph, los, reference, (TRANSITION,), sites, values, args.check_faults,
+            np.random.default_rng([args.seed, 1]), cut_kyupy.BATCH // WORD, observed)
+        for entry in disagreements[:10]:
+            print('  disagreement:', entry)
+        check(not disagreements, f'first detecting pattern of {checked} sampled launch-on-shift faults equals '
+              f'kyupy line injection over {cut_kyupy.BATCH} patterns ({detected} detected, '
+              f'{len(disagreements)} differ)')
+
+    began = time.time()
+    first = simulate(graph, los, TRANSITION, sites, values, observed=observed)
+    report['models'][LOS_NAME], _ = summarize(graph, LOS_NAME, first, sites, values, patterns,
+                                              time.time() - began, args.sample)
+    report['models'][LOS_NAME]['group_mask'] = mask
+    report['models'][LOS_NAME]['assumptions'] = assumptions
+    print(f'  {LOS_NAME} coverage {report["models"][LOS_NAME]["coverage"]:.2f}% at {patterns} patterns, '
+          f'no target in the specification')
 
     Path(args.report).parent.mkdir(parents=True, exist_ok=True)
     Path(args.report).write_text(json.dumps(report, indent=1))
