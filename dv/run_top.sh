@@ -136,6 +136,14 @@ case_list() {
 CAPTURE_NAMES=$(find dv/tests/cases -name 'capture_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)
 REFUSED_NAMES=$(find dv/tests/cases -name 'refused_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)
 CAPTURE_CASES=$(case_list capture $CAPTURE_NAMES)
+LOS_SLICE_CASE=$(case_arg case los_run_slice_7)
+LOS_KEYON_CASE=$(case_arg case los_keyon_32)
+LOS_LEN_CASES=$(case_list los_len los_chain_len_1_pats_16 los_chain_len_1_pats_1024 los_chain_len_150_pats_16 \
+  los_chain_len_150_pats_1024)
+LOS_MASK_CASES=$(case_list los_mask $(find dv/tests/cases -name 'los_mask_*.json' -printf '%f\n' | sed 's/\.json$//' | sort -V))
+LOS_SWITCH_CASES=$(case_list los_switch los_switch_los los_switch_loc)
+LOS_DIAG_CASES="$(case_arg case los_diag_stuck) $(case_arg case2 los_diag_slow)"
+LOS_REFUSED_CASES=$(case_list los_refused $(find dv/tests/cases -name 'refused_los_*.json' -printf '%f\n' | sed 's/\.json$//' | sort))
 REFUSED_CASES="$(case_list refused $REFUSED_NAMES) $(case_arg capture0 capture_ramp)"
 
 # name, seed and plusargs of every test
@@ -210,6 +218,14 @@ TESTS=(
   "capture_refused 71 $REFUSED_CASES"
   "capture_ate_masked 72"
   "cmd_answer 90"
+  "los_run_slice 92 $LOS_SLICE_CASE"
+  "los_keyon 93 $LOS_KEYON_CASE"
+  "los_chain_len 94 $LOS_LEN_CASES"
+  "los_masks 95 $LOS_MASK_CASES"
+  "los_switch 96 $LOS_SWITCH_CASES"
+  "los_abort 97"
+  "los_diag 98 $LOS_DIAG_CASES"
+  "los_refused 99 $LOS_REFUSED_CASES"
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
@@ -286,8 +302,8 @@ for name in "${SELECTED[@]}"; do
 done
 
 # longest cases and tests, started first, and random seeds per generator call
-SLOW_CASES="keyon_32 diag_keyon diag_stuck capture_stagger_max"
-SLOW_TESTS="diag_keyon keyon same_slice diag_long diag_defects ate_end_stop net_diag_read ate_end_abort"
+SLOW_CASES="keyon_32 los_keyon_32 diag_keyon diag_stuck los_diag_stuck los_diag_slow capture_stagger_max"
+SLOW_TESTS="diag_keyon keyon los_keyon same_slice diag_long diag_defects los_diag ate_end_stop net_diag_read ate_end_abort"
 RANDOM_GROUP=4
 
 # cases of the selected tests, the longest first, while the testbench builds

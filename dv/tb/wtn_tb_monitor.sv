@@ -344,8 +344,8 @@ module wtn_tb_monitor
     int unsigned train;
     c = cfg.chain_len;
     p = cfg.pats;
-    w_len = window_length(cfg);
-    train = train_length(cfg);
+    w_len = lbist_window(cfg);
+    train = lbist_train(cfg);
     span = c + w_len;
     slice_len = longint'(slice_length(cfg));
     exit_end = exit_end_edge(cfg, x0);
@@ -375,6 +375,13 @@ module wtn_tb_monitor
     end
     if (window == p) return word;
     u = offset - c + 1;
+
+    // los capture pulse at u = 1, dom_se low after the launch alone
+    if (cfg.launch) begin
+      if (u == 1)
+        for (int g = 0; g < 4; g++) word[g] = !cfg.group_mask[g];
+      return word;
+    end
     if (u <= 1 + train && e < x0) word[T_SE] = 0;
     if (u >= 3 && u < 3 + train) begin
       for (int g = 0; g < 4; g++) word[g] = train_pulse(cfg, g, int'(u - 3));
@@ -474,6 +481,7 @@ module wtn_tb_monitor
     int windows;
     int count[4];
     bit open;
+    if (cfg.launch) return check_los_windows(cfg, what);
     windows = 0;
     open = 0;
     for (int n = 1; n < trace.size(); n++) begin
@@ -501,6 +509,118 @@ module wtn_tb_monitor
       end
     end
     return windows;
+  endfunction
+
+  // Launch-on-shift windows and exits, found from every fall of dom_se in test
+  // mode. A window is a fall at the launch a with a rise at a+1. A fall that
+  // stays low is the exit x0, taken two edges before dom_rst_n falls.
+  int unsigned los_windows;
+  int unsigned los_exits;
+  int unsigned los_exit_capture;
+  int unsigned los_errors;
+
+  function automatic void los_error(string message);
+    los_errors++;
+    fail(message);
+  endfunction
+
+  function automatic logic [3:0] trace_clocks(int n);
+    logic [15:0] word;
+    if (n < 0 || n >= trace.size()) return 'x;
+    word = trace[n];
+    return word[3:0];
+  endfunction
+
+  function automatic logic trace_bit(int n, int unsigned b);
+    logic [15:0] word;
+    if (n < 0 || n >= trace.size()) return 'x;
+    word = trace[n];
+    return word[b];
+  endfunction
+
+  function automatic int check_los_windows(session_cfg_t cfg, string what);
+    logic [3:0] capture_groups;
+    logic [3:0] clocks;
+    longint a;
+    longint x0;
+    int reset_index;
+    int errors_before;
+    capture_groups = ~4'(cfg.group_mask);
+    errors_before = los_errors;
+    los_windows = 0;
+    los_exits = 0;
+    los_exit_capture = 0;
+    for (int n = 1; n < trace.size(); n++) begin
+      if (!(trace_bit(n - 1, T_SE) === 1'b1 && trace_bit(n, T_SE) === 1'b0 && trace_bit(n, T_TEST) === 1'b1
+            && trace_bit(n, T_RST) === 1'b1))
+        continue;
+      a = longint'(trace_start) + n - longint'(edge0);
+
+      // capture window, unless an exit starts before the next shift at a+4
+      if (trace_bit(n + 1, T_SE) === 1'b1) begin
+        los_windows++;
+        if (trace_clocks(n) !== 4'hF)
+          los_error($sformatf("%s: LOS launch at edge %0d: dom_clk %b, expected a shift on every group", what, a,
+                              trace_clocks(n)));
+        if (cfg.chain_len > 1 && trace_clocks(n - 1) !== 4'hF)
+          los_error($sformatf("%s: LOS launch at edge %0d: edge a-1 dom_clk %b, expected a shift", what, a,
+                              trace_clocks(n - 1)));
+        if (trace_clocks(n + 1) !== capture_groups)
+          los_error($sformatf("%s: LOS capture at edge %0d: dom_clk %b, expected %b", what, a + 1,
+                              trace_clocks(n + 1), capture_groups));
+        for (int k = 2; k <= 3; k++) begin
+          if (trace_clocks(n + k) !== 4'h0)
+            los_error($sformatf("%s: LOS window at %0d: dom_clk %b at edge a+%0d, expected no pulse", what, a,
+                                trace_clocks(n + k), k));
+        end
+        if (n + 4 < trace.size()) begin
+          clocks = trace_bit(n + 3, T_SE) === 1'b1 ? 4'hF : 4'h0;
+          if (trace_clocks(n + 4) !== clocks)
+            los_error($sformatf("%s: LOS window at %0d: dom_clk %b at edge a+4, expected %b", what, a,
+                                trace_clocks(n + 4), clocks));
+        end
+        continue;
+      end
+
+      // exit, dom_se low from x0 to the domain reset at x0+2
+      los_exits++;
+      reset_index = -1;
+      for (int k = 1; k <= 4 && n + k < trace.size(); k++) begin
+        if (trace_bit(n + k, T_RST) === 1'b0) begin
+          reset_index = n + k;
+          break;
+        end
+      end
+      if (reset_index < 0) begin
+        los_error($sformatf("%s: dom_se fell at edge %0d without a capture or a domain reset", what, a));
+        continue;
+      end
+      x0 = a + (reset_index - n) - 2;
+      for (int m = n; m <= reset_index; m++) begin
+        if (trace_bit(m, T_SE) !== 1'b0)
+          los_error($sformatf("%s: exit at %0d: dom_se high at edge %0d before the domain reset", what, x0,
+                              longint'(trace_start) + m - longint'(edge0)));
+      end
+
+      // x0 = a after a launch takes no capture, x0 = a+1 completes the capture
+      if (x0 == a + 1) begin
+        los_exit_capture++;
+        if (trace_clocks(n + 1) !== capture_groups)
+          los_error($sformatf("%s: exit at the LOS capture %0d: dom_clk %b, expected %b", what, x0,
+                              trace_clocks(n + 1), capture_groups));
+      end else if (x0 == a) begin
+        if (trace_clocks(n + 1) !== 4'h0)
+          los_error($sformatf("%s: exit at %0d: dom_clk %b at x0+1, expected no pulse", what, x0,
+                              trace_clocks(n + 1)));
+      end else begin
+        los_error($sformatf("%s: dom_se fell at edge %0d, %0d edges before the domain reset", what, a,
+                            reset_index - n));
+      end
+    end
+    tb_log::checks++;
+    if (los_errors > errors_before + 8)
+      fail($sformatf("%s: %0d LOS window errors in all", what, los_errors - errors_before));
+    return los_windows;
   endfunction
 
   // the checks run in one process, so their code exists once

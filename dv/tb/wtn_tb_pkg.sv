@@ -56,6 +56,7 @@ package wtn_tb_pkg;
     int unsigned pulses[4];
     int unsigned group_mask;
     bit stagger;
+    bit launch;
     int unsigned qch_retries;
     int unsigned retry_wait;
     int unsigned reset_hold;
@@ -115,6 +116,7 @@ package wtn_tb_pkg;
     cfg.pulses = '{2, 2, 2, 2};
     cfg.group_mask = 0;
     cfg.stagger = 0;
+    cfg.launch = 0;
     cfg.qch_retries = 3;
     cfg.retry_wait = 16;
     cfg.reset_hold = 16;
@@ -135,7 +137,7 @@ package wtn_tb_pkg;
 
   function automatic logic [31:0] capture_word(session_cfg_t cfg);
     logic [31:0] word;
-    word = (32'(cfg.group_mask & 15) << 16) | (32'(cfg.stagger) << 20);
+    word = (32'(cfg.group_mask & 15) << 16) | (32'(cfg.stagger) << 20) | (32'(cfg.launch) << 21);
     for (int g = 0; g < 4; g++) word |= 32'(cfg.pulses[g] & 15) << (4 * g);
     return word;
   endfunction
@@ -149,7 +151,8 @@ package wtn_tb_pkg;
     return 32'(cfg.otp_retries & 15) | (32'(cfg.pready_timeout & 255) << 8);
   endfunction
 
-  // capture train length and window
+  // launch-on-capture train length and window, which ATE sessions and K_MIN
+  // use whatever LAUNCH holds
   function automatic int unsigned train_length(session_cfg_t cfg);
     int unsigned sum;
     int unsigned peak;
@@ -168,12 +171,24 @@ package wtn_tb_pkg;
     return train_length(cfg) + 4;
   endfunction
 
+  // train and window of an lbist session, one pulse and three cycles in LOS
+  localparam int unsigned LOS_TRAIN = 1;
+  localparam int unsigned LOS_WINDOW = 3;
+
+  function automatic int unsigned lbist_train(session_cfg_t cfg);
+    return cfg.launch ? LOS_TRAIN : train_length(cfg);
+  endfunction
+
+  function automatic int unsigned lbist_window(session_cfg_t cfg);
+    return cfg.launch ? LOS_WINDOW : window_length(cfg);
+  endfunction
+
   function automatic longint unsigned slice_length(session_cfg_t cfg);
     longint unsigned c;
     longint unsigned p;
     c = cfg.chain_len;
     p = cfg.pats;
-    return (p + 1) * c + p * window_length(cfg) + K_SLICE;
+    return (p + 1) * c + p * lbist_window(cfg) + K_SLICE;
   endfunction
 
   function automatic longint unsigned predict(session_cfg_t cfg, int unsigned slices);
@@ -190,6 +205,7 @@ package wtn_tb_pkg;
     int unsigned length;
     int unsigned start;
     if (cfg.group_mask[g]) return 0;
+    if (cfg.launch) return t == 0;
     length = train_length(cfg);
     if (!cfg.stagger) return t >= length - cfg.pulses[g] && t < length;
     start = 0;
@@ -206,6 +222,7 @@ package wtn_tb_pkg;
     if (cfg.mode == 1 && (cfg.slices < 1 || cfg.slices > 32)) return 0;
     for (int g = 0; g < 4; g++) if (cfg.pulses[g] < 1 || cfg.pulses[g] > 4) return 0;
     if (cfg.group_mask == 15) return 0;
+    if (cfg.launch && cfg.stagger) return 0;
     if (cfg.reset_hold == 0 || cfg.qtimeout == 0 || cfg.pready_timeout == 0) return 0;
     if (slices > 1) begin
       budget = (cfg.otp_retries + 1) * 11 * (cfg.pready_timeout + 2) + 16;
@@ -213,7 +230,7 @@ package wtn_tb_pkg;
     end
     if (cfg.diag_enable) begin
       budget = (cfg.otp_retries + 1) * 3 * (cfg.pready_timeout + 2) + 16;
-      if (16 * (cfg.chain_len + window_length(cfg)) < budget) return 0;
+      if (16 * (cfg.chain_len + lbist_window(cfg)) < budget) return 0;
     end
     return 1;
   endfunction

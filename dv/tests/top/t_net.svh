@@ -219,7 +219,7 @@
 
     writable = '{
         '{0, A_CFG_SESSION, 32'hFF1F_FFF7},
-        '{0, A_CFG_CAPTURE, 32'h001F_FFFF},
+        '{0, A_CFG_CAPTURE, 32'h003F_FFFF},
         '{0, A_CFG_QCH, 32'h80FF_FF0F},
         '{0, A_CFG_QTIMEOUT, 32'h00FF_FFFF},
         '{0, A_CFG_OTP_BASE, 32'hFFFF_FFFC},
@@ -227,7 +227,7 @@
         '{0, A_CFG_DIAG, 32'h1},
         '{1, A_IRQ_EN, 32'h7},
         '{2, A_DIAG_ROW, 32'hFF},
-        '{3, A_CFG_CAPTURE, 32'h001F_FFFF},
+        '{3, A_CFG_CAPTURE, 32'h003F_FFFF},
         '{3, A_ATE_MASK + 12'h0, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h4, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h8, 32'hFFFF_FFFF},

@@ -9,7 +9,7 @@
     regs = '{
         '{A_ID, 32'h5754_4E01, 32'h0, 1},
         '{A_CFG_SESSION, 32'h9604_0010, 32'hFF1F_FFF7, 0},
-        '{A_CFG_CAPTURE, 32'h0000_2222, 32'h001F_FFFF, 0},
+        '{A_CFG_CAPTURE, 32'h0000_2222, 32'h003F_FFFF, 0},
         '{A_CFG_QCH, 32'h0010_1003, 32'h80FF_FF0F, 0},
         '{A_CFG_QTIMEOUT, 32'h0001_0000, 32'h00FF_FFFF, 0},
         '{A_CFG_OTP_BASE, 32'h0, 32'hFFFF_FFFC, 0},

@@ -85,6 +85,7 @@
   `include "t_capture.svh"
   `include "t_mutant_cmd.svh"
   `include "t_random.svh"
+  `include "t_los.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -170,6 +171,14 @@
   `WTN_TEST(capture_refused, t_capture_refused())
   `WTN_TEST(capture_ate_masked, t_capture_ate_masked())
   `WTN_TEST(cmd_answer, t_cmd_answer())
+  `WTN_TEST(los_run_slice, t_los_run_slice())
+  `WTN_TEST(los_keyon, t_los_keyon())
+  `WTN_TEST(los_chain_len, t_los_chain_len())
+  `WTN_TEST(los_masks, t_los_masks())
+  `WTN_TEST(los_switch, t_los_switch())
+  `WTN_TEST(los_abort, t_los_abort())
+  `WTN_TEST(los_diag, t_los_diag())
+  `WTN_TEST(los_refused, t_los_refused())
 
   // constrained-random sessions, one test name per seed
   initial begin
