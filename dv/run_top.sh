@@ -70,6 +70,7 @@ generate_cases() {
     ate) file=ate_stream.txt generator=(python3 dv/model/gen_ate_case.py) ;;
     random_lbist) file=random.txt generator=(python3 dv/model/gen_random_case.py --out "$CASES") ;;
     random_ate) file=random_ate.txt generator=(python3 dv/model/gen_random_case.py --ate --out "$CASES") ;;
+    random_los) file=random.txt generator=(python3 dv/model/gen_random_case.py --los --out "$CASES") ;;
   esac
   mkdir -p "$CASES/locks"
   for name in "$@"; do
@@ -229,10 +230,11 @@ TESTS=(
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
-# RANDOM_SEEDS and RANDOM_ATE_SEEDS set how many, and the argument 'random'
+# RANDOM_SEEDS, RANDOM_ATE_SEEDS and RANDOM_LOS_SEEDS set how many, and the argument 'random'
 # selects all of them
 RANDOM_SEEDS=${RANDOM_SEEDS:-20}
 RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-8}
+RANDOM_LOS_SEEDS=${RANDOM_LOS_SEEDS:-8}
 random_tests() {
   local kind=$1
   local count=$2
@@ -246,6 +248,7 @@ random_tests() {
 }
 random_tests lbist "$RANDOM_SEEDS"
 random_tests ate "$RANDOM_ATE_SEEDS"
+random_tests los "$RANDOM_LOS_SEEDS"
 
 run_one() {
   local name=$1
@@ -320,7 +323,7 @@ for entry in "${LIST[@]}"; do
 done
 : >"$BUILD/logs/case_times.txt"
 {
-  for kind in random_lbist random_ate; do
+  for kind in random_lbist random_ate random_los; do
     for name in "${!NEEDED[@]}"; do
       [[ ${KIND[$name]:-} == "$kind" ]] && echo "$name"
     done | sort -t_ -k3 -n | xargs -r -n "$RANDOM_GROUP" echo "$kind"

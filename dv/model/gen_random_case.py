@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
-# usage: python3 dv/model/gen_random_case.py [--ate] --out <folder> <seed> ...
+# usage: python3 dv/model/gen_random_case.py [--ate | --los] --out <folder> <seed> ...
 #
 # Draws one constrained-random session from each seed and writes its case folder
-# <folder>/random_lbist_<seed> (or random_ate_<seed> with --ate).
+# <folder>/random_lbist_<seed> (random_ate_<seed> with --ate, random_los_<seed> with --los).
 #
 # LBIST: case.json, then otp.hex, expect.txt and model.txt of gen_case.py for it, and random.txt,
 # one "<key> <index> <hex value>" per line:
@@ -23,6 +23,9 @@
 #   diag_predict_start 0 <PREDICT when it starts>
 #   diag_at|diag_interval|diag_word_addr|diag_inject|diag_count|diag_hold 0 <value>
 #   reset_bypass|reset_iso|reset_rst 0 <edge after r>   release edges after a system reset
+#   refuse 0 <0|1>                       LOS only: 1 tries the command first with CFG_CAPTURE
+#   refuse_capture|refuse_err|refuse_irq 0 <value>   refuse_capture (LAUNCH and STAGGER both set),
+#                                        which is refused with ERR refuse_err and IRQ_STATUS refuse_irq
 #
 # ATE: case.json, the files of gen_ate_case.py and random_ate.txt, "<key> 0 <hex value>":
 #   tst_half (clk_tst half period in ps), stop (stream line at which clk_tst is parked),
@@ -54,6 +57,24 @@ KINDS = ('none', 'abort', 'wake_abort', 'wake_seen', 'deny', 'otp_retry', 'otp_f
          'diag_reset')
 DIAG_KINDS = ('diag_abort', 'diag_wake', 'diag_otp', 'diag_reset')
 EARLY_PHASES = ('fetch', 'quiesce', 'deny_wait', 'accept')
+
+# Launch-on-shift seeds draw from a stream of their own, so that the LBIST seeds keep their cases,
+# and take the disturbances in this order, those that can fall between launch and capture first.
+LOS_KINDS = ('abort', 'diag_abort', 'early_abort', 'pready_hold', 'exit_timeout', 'wake_abort', 'reset', 'diag_wake',
+             'defect', 'diag_reset', 'locked', 'wake_seen', 'none', 'diag_otp', 'deny', 'otp_retry', 'otp_fatal')
+LOS_STREAM = 0x1A5E
+
+# An edge disturbance of a LOS seed is aimed at a drawn LOS window with launch edge a. Its x0 (or
+# its edge, for those that end nothing) is at the offset from a below, taken in turn from the kind's
+# place in LOS_KINDS on each pass of the seeds through them, so that every kind meets every offset
+# in eight passes and seeds 1 and 2 exit at a+1 and a. None draws the edge as the LBIST seeds do.
+# Lead is how many edges x0 follows the planned edge.
+LOS_X0_OFFSETS = (1, 0, None, 3, -2, 2, -1, 4)
+AIM_LEAD = {'abort': 2, 'wake_abort': 3, 'wake_seen': 0, 'reset': 0, 'locked': 0,
+            'diag_abort': 2, 'diag_wake': 3, 'diag_reset': 0}
+
+# every fourth LOS seed first tries its command with STAGGER set as well
+LOS_REFUSE_EVERY = 4
 
 ATE_KINDS = ('clock_stop', 'abort', 'stop', 'wake_abort', 'tst_reset', 'jtag_reset', 'sys_reset')
 ATE_PHASES = ('start_wait', 'mask', 'warmup', 'shift', 'capture')
@@ -110,7 +131,7 @@ def pick(rng, values):
     return values[int(rng.integers(0, len(values)))]
 
 
-def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS):
+def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS, launch=False):
     while True:
         command = pick(rng, ('RUN', 'RUN', 'RUN_SLICE'))
         mode = pick(rng, ('SLICE', 'KEYON'))
@@ -118,7 +139,8 @@ def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS):
         slices = int(rng.integers(1, 5)) if keyon else 1
         chain_len = wm.MAX_CHAIN_LEN if rng.random() < 0.3 else int(rng.integers(1, wm.MAX_CHAIN_LEN + 1))
         pulses = [int(value) for value in rng.integers(1, 5, wm.GROUPS)]
-        capture = wm.Capture(tuple(pulses), int(rng.integers(0, 15)), bool(rng.integers(0, 2)))
+        group_mask, stagger = int(rng.integers(0, 15)), bool(rng.integers(0, 2))
+        capture = wm.Capture(tuple(pulses), group_mask, stagger and not launch, launch=launch)
         window = capture.window()
         diag = bool(rng.random() < 0.4) or want_diag
 
@@ -152,6 +174,8 @@ def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS):
         }
         if keyon:
             case['slices'] = slices
+        if launch:
+            case['capture']['launch'] = True
         config = config_of(case)
         op = gen_case.COMMANDS[command]
         if wm.config_errors(config, op):
@@ -164,7 +188,8 @@ def config_of(case):
     return wm.Config(
         mode=gen_case.MODES[case['mode']], slices=case['slices'], pats=case['pats'], chain_len=case['chain_len'],
         stop_on_fail=case['stop_on_fail'],
-        capture=wm.Capture(tuple(capture['pulses']), capture['group_mask'], capture['stagger']),
+        capture=wm.Capture(tuple(capture['pulses']), capture['group_mask'], capture['stagger'],
+                           launch=capture.get('launch', False)),
         qch_retries=case['qch']['retries'], retry_wait=case['qch']['retry_wait'],
         reset_hold=case['qch']['reset_hold'], wake_abort=case['qch']['wake_abort'], qtimeout=case['qtimeout'],
         otp_base=case['otp']['base'], otp_retries=case['otp']['retries'],
@@ -193,8 +218,7 @@ def interval_end(config, interval):
     return wm.K_ENTER + (wm.INTERVAL_PATS * interval + wm.INTERVAL_PATS) * span + config.chain_len
 
 
-def draw_disturbance(rng, seed, case, config, op, order):
-    kind = KINDS[seed % len(KINDS)]
+def draw_disturbance(rng, kind, case, config, op, order):
     keyon = config.mode == wm.MODE_KEYON and op == wm.OP_RUN
     natural = wm.K_ENTER + len(order) * wm.slice_length(config)
     end = natural + wm.K_EXIT_FIXED + config.reset_hold
@@ -242,6 +266,36 @@ def draw_disturbance(rng, seed, case, config, op, order):
     return plan
 
 
+def launch_edges(config, position):
+    """Launch edge a of every capture window of the slice at position k of the session."""
+    load = wm.K_ENTER + position * wm.slice_length(config)
+    span = config.chain_len + config.capture.window()
+    return [load + window * span + config.chain_len for window in range(config.pats)]
+
+
+def los_offset(seed):
+    """x0 of an aimed disturbance from the launch edge, or None for an edge drawn as in LBIST seeds."""
+    turn, place = divmod(seed - 1, len(LOS_KINDS))
+    return LOS_X0_OFFSETS[(turn + place) % len(LOS_X0_OFFSETS)]
+
+
+def aim_at_launch(rng, config, positions, offset, latest=None):
+    """Edge at offset from the launch edge of a drawn window, or None when none comes before latest."""
+    position = int(rng.integers(0, positions))
+    edges = [edge + offset for edge in launch_edges(config, position)]
+    if latest is not None:
+        edges = [edge for edge in edges if edge < latest]
+    return pick(rng, edges) if edges else None
+
+
+def aim_disturbance(rng, plan, config, order, offset):
+    kind = plan['kind']
+    if offset is None or kind not in AIM_LEAD or kind in DIAG_KINDS:
+        return
+    at = aim_at_launch(rng, config, len(order), offset - AIM_LEAD[kind])
+    plan['at'] = max(at, 8 if kind == 'locked' else 3)
+
+
 def draw_early_abort(rng, case, plan):
     """ABORT before edge 3: in the fetch, the quiesce, the denial wait or around the accept."""
     phase = pick(rng, EARLY_PHASES)
@@ -264,7 +318,7 @@ def draw_early_abort(rng, case, plan):
         plan['at'] = int(rng.integers(-4, 3))
 
 
-def draw_diag_disturbance(rng, config, model, plan):
+def draw_diag_disturbance(rng, config, model, plan, offset=None):
     """Edge, interval or record of the disturbance in the diagnostic session, from its model outcome."""
     natural = wm.K_ENTER + wm.slice_length(config)
     last_interval = config.pats // wm.INTERVAL_PATS - 1
@@ -286,6 +340,11 @@ def draw_diag_disturbance(rng, config, model, plan):
     else:
         plan['diag_at'] = -1 if rng.random() < 0.2 else int(rng.integers(0, natural + wm.K_EXIT_FIXED
                                                                           + config.reset_hold + 4))
+    if offset is not None and plan.get('diag_at', -1) >= 0:
+        bound = max(4, latest) if kind in ('diag_abort', 'diag_wake') else None
+        aimed = aim_at_launch(rng, config, 1, offset - AIM_LEAD[kind], bound)
+        if aimed is not None:
+            plan['diag_at'] = max(3, aimed)
 
 
 def outcome(config, order, model, plan, a=None):
@@ -384,20 +443,28 @@ def expose_defect(case, op):
     return not wm.config_errors(config_of(case), op)
 
 
-def draw_lbist(rng, seed, outdir):
-    kind = KINDS[seed % len(KINDS)]
+def draw_lbist(rng, seed, outdir, los=False):
+    if los:
+        kind = LOS_KINDS[(seed - 1) % len(LOS_KINDS)]
+        turn = (seed - 1) // len(LOS_KINDS)
+    else:
+        kind = KINDS[seed % len(KINDS)]
+        turn = seed // len(KINDS)
     diag_kind = kind in DIAG_KINDS
 
     # every other defect seed has diagnosis on, so that the rerun is reached
-    want_diag = kind == 'defect' and (seed // len(KINDS)) % 2 == 0 or diag_kind
+    want_diag = kind == 'defect' and turn % 2 == 0 or diag_kind
     for _ in range(DIAG_DRAWS if diag_kind else 1):
-        case, config, op = draw_config(rng, want_diag, DIAG_SHORT_CHAIN_PATTERNS if diag_kind else SHORT_CHAIN_PATTERNS)
+        case, config, op = draw_config(rng, want_diag, DIAG_SHORT_CHAIN_PATTERNS if diag_kind else SHORT_CHAIN_PATTERNS,
+                                       los)
         order = wm.run_slices(config, op, case['slice'])
         draw_masks(rng, case, order)
-        plan = draw_disturbance(rng, seed, case, config, op, order)
+        plan = draw_disturbance(rng, kind, case, config, op, order)
+        if los:
+            aim_disturbance(rng, plan, config, order, los_offset(seed))
         if diag_kind and not expose_defect(case, op):
             continue
-        case['name'] = f'random_lbist_{seed}'
+        case['name'] = f'random_{"los" if los else "lbist"}_{seed}'
         (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
         errors = gen_case.generate(outdir / 'case.json', outdir)
         if errors:
@@ -408,13 +475,24 @@ def draw_lbist(rng, seed, outdir):
     raise ValueError(f'no failing slice for the diagnostic session in {DIAG_DRAWS} draws')
 
 
-def generate(seed, outdir):
-    rng = np.random.default_rng(seed)
+def refusal_rows(seed, case, op):
+    """The command with LAUNCH and STAGGER both set, tried before the session of every fourth LOS seed."""
+    if seed % LOS_REFUSE_EVERY != LOS_REFUSE_EVERY - 1:
+        return [('refuse', 0, 0)]
+    refused = config_of({**case, 'capture': {**case['capture'], 'stagger': True}})
+    if not wm.config_errors(refused, op):
+        raise ValueError('the model accepts LAUNCH with STAGGER')
+    return [('refuse', 0, 1), ('refuse_capture', 0, refused.register_words()['cfg_capture']),
+            ('refuse_err', 0, wm.ERR_CFG), ('refuse_irq', 0, IRQ_ERR)]
+
+
+def generate(seed, outdir, los=False):
+    rng = np.random.default_rng((LOS_STREAM, seed) if los else seed)
     outdir = Path(outdir)
     outdir.mkdir(parents=True, exist_ok=True)
-    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir)
+    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir, los)
     if plan['kind'] in DIAG_KINDS:
-        draw_diag_disturbance(rng, config, model, plan)
+        draw_diag_disturbance(rng, config, model, plan, los_offset(seed) if los else None)
 
     lines = [('op', 0, op), ('slice', 0, case['slice']), ('slices', 0, len(order)),
              ('kind', 0, KINDS.index(plan['kind'])), ('at', 0, plan['at'] & 0xFFFF_FFFF),
@@ -464,6 +542,8 @@ def generate(seed, outdir):
             lines.append((key, 0, plan.get(key, 0) & 0xFFFF_FFFF))
     lines += [('reset_bypass', 0, RESET_BYPASS), ('reset_iso', 0, RESET_ISO),
               ('reset_rst', 0, RESET_ISO + RESET_HOLD_DEFAULT)]
+    if los:
+        lines += refusal_rows(seed, case, op)
     (outdir / 'random.txt').write_text(''.join(f'{key} {index:x} {value:x}\n' for key, index, value in lines))
 
 
@@ -561,7 +641,9 @@ def generate_ate(seed, outdir):
 
 def main(argv):
     parser = argparse.ArgumentParser()
-    parser.add_argument('--ate', action='store_true')
+    kinds = parser.add_mutually_exclusive_group()
+    kinds.add_argument('--ate', action='store_true')
+    kinds.add_argument('--los', action='store_true')
     parser.add_argument('--out', required=True)
     parser.add_argument('seeds', type=int, nargs='+')
     args = parser.parse_args(argv[1:])
@@ -572,13 +654,13 @@ def main(argv):
     wtn_diag_model.defect_cells = functools.lru_cache(maxsize=None)(wtn_diag_model.defect_cells)
     failed = 0
     for seed in args.seeds:
-        name = f'random_{"ate" if args.ate else "lbist"}_{seed}'
+        name = f'random_{"ate" if args.ate else "los" if args.los else "lbist"}_{seed}'
         try:
             if args.ate:
                 generate_ate(seed, Path(args.out) / name)
             else:
-                generate(seed, Path(args.out) / name)
-        except (wm.XError, gen_ate_case.AteCaseError, ValueError) as error:
+                generate(seed, Path(args.out) / name, args.los)
+        except (wm.XError, wm.ModelError, gen_ate_case.AteCaseError, ValueError) as error:
             print(f'gen_random_case: {name}: {error}', file=sys.stderr)
             failed += 1
     return int(failed > 0)

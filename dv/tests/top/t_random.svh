@@ -44,6 +44,7 @@
   localparam int unsigned RANDOM_RESET_STATUS = 32'h0000_0040;
   localparam int unsigned RANDOM_SETTLE = 20000;
   localparam int unsigned RANDOM_QUIET = 1000;
+  localparam int unsigned RANDOM_REFUSED_QUIET = 64;
 
   string ate_end_names[7] = '{"clock stop", "ABORT", "STOP", "QACTIVE", "tester reset", "JTAG reset", "system reset"};
   string random_clock_names[3] = '{"clk_tst running", "clk_tst parked before", "clk_tst stopping after"};
@@ -110,6 +111,7 @@
     for (int g = 0; g < 4; g++) cfg.pulses[g] = word[4*g+:4];
     cfg.group_mask = word[19:16];
     cfg.stagger = word[20];
+    cfg.launch = word[21];
     word = case_regs[A_CFG_QCH];
     cfg.qch_retries = word[3:0];
     cfg.retry_wait = word[15:8];
@@ -128,6 +130,34 @@
     apply_case_regs();
     reg_write(A_IRQ_EN, random_value("irq_en"));
     reg_write(A_FAULT, 32'h3);
+    clear_irq();
+  endtask
+
+  // RUN with LAUNCH and STAGGER both set: refused with ERR = CFG, no request and no OTP read
+  task automatic random_refused(input string what);
+    logic error;
+    logic [31:0] value;
+    longint unsigned done_edge;
+    int unsigned requests;
+    int unsigned transfers;
+    requests  = u_qdev.requests;
+    transfers = u_otp.transfers;
+    reg_write(A_CFG_CAPTURE, random_value("refuse_capture"));
+    command(random_value("op"), random_value("slice"), error, done_edge);
+    check(error, $sformatf("%s: command refused with CFG_CAPTURE 0x%08h", what, random_value("refuse_capture")));
+    reg_read(A_ERR, value);
+    $display("%s: command with CFG_CAPTURE 0x%08h: pslverr %b, ERR 0x%0h", what, random_value("refuse_capture"), error,
+             value);
+    check_eq(value, random_value("refuse_err"), {what, ": ERR after the refused command"});
+    reg_read(A_IRQ_STATUS, value);
+    check_eq(value[2:0], random_value("refuse_irq"), {what, ": IRQ_STATUS after the refused command"});
+    check_eq(irq, |(value[2:0] & random_value("irq_en")), {what, ": irq after the refused command"});
+    reg_read(A_STATUS, value);
+    check(!value[ST_BUSY] && value[ST_READY], $sformatf("%s: STATUS 0x%08h after the refused command", what, value));
+    repeat (RANDOM_REFUSED_QUIET) @(posedge clk_sys);
+    check_eq(u_qdev.requests, requests, {what, ": no request after the refused command"});
+    check_eq(u_otp.transfers, transfers, {what, ": no OTP read after the refused command"});
+    reg_write(A_CFG_CAPTURE, case_regs[A_CFG_CAPTURE]);
     clear_irq();
   endtask
 
@@ -687,6 +717,7 @@
       $display("%s: OTP word 0x%0h held", test_name, random_value("hold_word"));
     end
     random_setup(cfg);
+    if (random_has("refuse", 0) && random_value("refuse")) random_refused(test_name);
     if (kind == RANDOM_RESET) begin
       random_reset(cfg, {test_name, ", reset"});
       random_setup(cfg);

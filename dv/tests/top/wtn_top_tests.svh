@@ -191,6 +191,10 @@
       test_claimed = 1;
       t_random_ate();
       finish_test();
+    end else if (test_name.len() > 11 && test_name.substr(0, 10) == "random_los_") begin
+      test_claimed = 1;
+      t_random_lbist();
+      finish_test();
     end
   end
 
