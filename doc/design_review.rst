@@ -4,8 +4,10 @@ Design review
 The plan was reviewed against the requirements before design work, by reviewers
 who had no part in it. They worked concrete cases through it and reported the
 faults they could show. A second review of the plan added R14 to R17. A review
-of release 1.0 as a whole added R26 to R35. The table keeps each failing case,
-its severity, the fix and the test or run that covers it.
+of release 1.0 as a whole added R26 to R35. The plan of the second release was
+reviewed by reading, against the requirements and release 1.0's specification
+and constraints, before its design work, and added L1 to L5. The table keeps
+each failing case, its severity, the fix and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -346,4 +348,63 @@ its severity, the fix and the test or run that covers it.
        them.
      - .ci/run on a clean clone with an empty HOME (see the README for the
        time).
-
+   * - L1
+     - Memory BIST split a 4,096-word memory into 2,048-word segments, one per
+       slice, each with its own March C-. An address-decoder fault with address
+       bit 11 stuck at 0 maps segment 1 onto segment 0, and each segment's March
+       passes. Coupling between cells of different segments escapes the same way.
+     - high
+     - A KEYON session runs the March on each memory whole, paused and resumed
+       at slice boundaries. A one-slice session adds an address-line test over
+       the whole memory, and the specification states that coupling between
+       segments is covered only by KEYON.
+     - Memory BIST is not built. Planned: injected address-decoder faults on
+       each address bit and coupling faults between segments, found by KEYON.
+   * - L2
+     - RUN_SLICE at P = 16 and C = 150 has 2,550 shift edges, so a segment has
+       at most 255 words and four 4,096-word memories make 68 segments. Slice
+       indices 0 to 31 never reach segments 32 to 67.
+     - medium
+     - One-slice sessions refuse more than 32 segments and report the count.
+       KEYON runs whole memories and refuses a session too short for the whole
+       March.
+     - Memory BIST is not built. Planned: RUN refused at 33 segments and at a
+       KEYON one shift edge too short, accepted at the limits.
+   * - L3
+     - Staggered shift with PHASE = 0b0010 and a chain passing from a group 1
+       flop into a group 0 flop: the chain advances two cells at the crossing
+       in each shift and loses a bit, so a good part fails its golden
+       signature. The block had no chain-to-group map.
+     - high
+     - Integration rule: chains 40g to 40g+39 lie wholly in group g. The model
+       checks the core under test's netlist against it, and each chain's unload
+       is sampled on its group's edge.
+     - Staggered shift is not built. Planned: the model's check of the netlist's
+       chain-to-group map, and identical signatures for every PHASE.
+   * - L4
+     - The test-point seed record grew unconditionally. A release 1.0 OTP image
+       read at the reset configuration takes the signature's upper word as the
+       seed record's CRC and fails every session, and the prefetch budget rises
+       from 610 to 718 cycles, refusing a KEYON of P = 16, C = 30 that release
+       1.0 ran.
+     - medium
+     - TP_ENABLE, reset 0. Clear, the block keeps release 1.0's 8-word record,
+       budget and behaviour. Set, it reads the 10-word record with its budget.
+     - Test points are not built. Planned: release 1.0's OTP images and
+       configurations pass unchanged with TP_ENABLE clear, and the budget
+       boundary is tested both ways with it set.
+   * - L5
+     - In launch-on-shift dom_se falls at the launch edge and the domain
+       captures one period later, where launch-on-capture leaves two settle
+       cycles. A domain scan-enable tree sized for the LOC timing, or a
+       multicycle exception on dom_se, would capture with some flops still in
+       shift. An exit decided in a LOS window could also leave dom_se high into
+       the domain reset.
+     - medium
+     - The specification states the single-cycle dom_se fall as an integration
+       rule, and the block's constraints time dom_se as a single-cycle output
+       with no exception. An exit or abort at a LOS window clears dom_se at x0.
+     - Top-level tests los_abort (ABORT at every edge from a-2 to a+4 of a LOS
+       window, domain reset seen with dom_se low) and the monitor's LOS window
+       checks in every LOS session. make synth and make pnr time dom_se as a
+       single-cycle output.

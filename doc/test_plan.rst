@@ -19,6 +19,11 @@ register header   make test-regs              Offsets, fields, writable masks an
 reference model   make test-model             CRC vectors, PRPG and MISR properties, table sanity,
                                               phase-shifter separation by discrete logarithms,
                                               PREDICT budgets, four-valued X check of the masks.
+                                              Launch-on-shift: PREDICT, refusal and register
+                                              bit, the one-pulse train, the launch shift on the
+                                              scan netlist against the scan-in stream, LOS
+                                              responses against single-pulse LOC captures, the
+                                              slow defect at the launch, a small LOS case.
 ATE model         make test-ate-model         Decompressor against a bit-serial LFSR, seed solver
                                               against the GF(2) rank, compactor modes, framing
                                               edge by edge, mask words against X on ate_so, the
@@ -26,14 +31,30 @@ ATE model         make test-ate-model         Decompressor against a bit-serial 
 core under test   make test-cut               The core under test's RTL against kyupy on its
                                               netlist, 1,536 random patterns in six capture
                                               configurations.
-fault coverage    make faultcov               Stuck-at and launch-on-capture transition coverage
-                                              of the core under test over 8,192 PRPG patterns.
+fault coverage    make faultcov               Stuck-at, launch-on-capture and launch-on-shift
+                                              transition coverage of the core under test over
+                                              8,192 PRPG patterns, with the launch-on-shift
+                                              pairs clocked shift by shift against the model.
 wtn_occ           make test-unit-occ          Pulses per group, phases, trains, masks, stop, mux
                                               switching, parked and restarted tester clock, a
                                               24 MHz tester clock, the stopped-clock threshold,
-                                              the end-cause sweep (end_sweep).
+                                              the end-cause sweep (end_sweep). Launch-on-shift:
+                                              every group mask (los_mask_sweep), stop at a to
+                                              a+3 (los_stop), windows back to back at the LOS
+                                              spacing (los_back_to_back), LOC and LOS trains
+                                              alternated (los_alternate).
 wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl against the edge-exact
                                               timeline, PREDICT, refusals, aborts, Q-Channel.
+                                              Launch-on-shift: windows and PREDICT at C 1 and
+                                              150, P 16 and 1024 (los_windows, los_full_slice,
+                                              los_full_keyon), x0 at every edge from a-2 to a+4
+                                              in three windows (los_abort_edges), LAUNCH with
+                                              STAGGER and the prefetch and interval budgets at
+                                              W = 3 (los_refuse), ATE start refused with LAUNCH
+                                              set and K_MIN the LOC value (los_ate_refuse), LOS
+                                              and LOC sessions alternated with an ATE session
+                                              between (los_loc_switch), and the session, abort,
+                                              wake, OTP and diagnosis tests with LAUNCH set.
 wtn_gold          make test-unit-gold         Record order and addresses, CRC, retries, PREADY
                                               timeout, prefetch and interval budgets.
 wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an independent MISR,
@@ -71,8 +92,9 @@ gate level        make gl (outside CI)        The synthesized netlist in Icarus 
                                               and two register-network reads through the TAP,
                                               and an ATE session of 4 patterns at C = 150
                                               started through COMP_CFG, whose ate_so care bits
-                                              are compared with the model, to its normal end.
-                                              Then wtn_sync_pulse and wtn_ate as netlists from
+                                              are compared with the model, to its normal end,
+                                              and a LOS RUN_SLICE (32 x 12, group 2 masked)
+                                              against the model. Then wtn_sync_pulse and wtn_ate as netlists from
                                               X with clk_tst running and parked
                                               (dv/unit/sync/pulse_x.sh).
 ================  ==========================  ================================================
@@ -159,8 +181,44 @@ capture_refused  GROUP_MASK 0xF, PULSES 0, 5, 9 and 15 (also on a masked
                  group), PATS 24 and a KEYON slice below the prefetch budget,
                  each refused by the model: PSLVERR, ERR = CFG, IRQ_STATUS.ERR,
                  PREDICT and CYCLES 0, no quiesce request and no OTP read.
-                 Then one capture case runs against the model.
+                 Then one capture case runs against the model. The refused_los
+                 cases add LAUNCH with STAGGER.
+los_run_slice    RUN_SLICE of slice 7 at 256 x 150 with LAUNCH = 1: 39,354
+                 cycles at the ports, CYCLES, PREDICT and the model's PREDICT
+                 equal, MISR equal to the model, 256 LOS windows checked.
+los_keyon        LOS KEYON of 32 slices at 256 x 150 against the model's
+                 goldens, 1,258,336 cycles at the ports.
+los_chain_len    LOS at CHAIN_LEN 1 and 150 with PATS 16 and 1024, all chains
+                 but one masked, two X-source seeds each, against the model.
+los_masks        LOS RUN_SLICE of 16 patterns at C = 150 for every GROUP_MASK
+                 from 0 to 14 with PULSES that differ per group: MISR equal to
+                 the model, one capture pulse per window on each unmasked
+                 group and none on a masked one.
+los_switch       A LOS session, a LOC session on the same records and the LOS
+                 session again, each against the model.
+los_abort        ABORT with x0 at every edge from a-2 to a+6 of five LOS
+                 windows at C = 8 and C = 1: the timeline edge by edge, CYCLES
+                 equal to the rewritten PREDICT, domain reset and isolation
+                 release within 24 cycles, dom_se low for the two edges before
+                 the domain reset, no capture after x0 = a and the capture
+                 completed at x0 = a+1.
+los_diag         A stuck-at and a slow-to-rise testbench defect in a LOS slice
+                 with diagnosis: fault_det within 8 cycles of the last unload,
+                 DIAG and the capture buffer equal to the model.
+los_refused      LAUNCH with STAGGER refused at RUN and RUN_SLICE with ERR =
+                 CFG, PULSES and GROUP_MASK still checked, the prefetch and
+                 interval budgets with W = 3, and ATE starts with LAUNCH = 1
+                 refused with REFUSED, K_SMALL only below K_MIN and K_MIN the
+                 LOC value, then taken with LAUNCH cleared.
 ===============  ==============================================================
+
+In a session with LAUNCH = 1 the port monitor checks every LOS window: dom_se
+high at the launch edge and low at the capture edge, one pulse on every
+unmasked group at a+1 and none on masked groups, none at a+2 and a+3, and the
+next shift at a+4. At an exit in a LOS window dom_se is low from x0 to the
+domain reset, no capture follows x0 = a, and the capture completes at x0 = a+1.
+The register tests regs_access and net_access expect CFG_CAPTURE's writable
+mask with bit 21 (LAUNCH).
 
 ATE and TAP tests
 -----------------
@@ -385,6 +443,16 @@ abort gets one outcome for each edge 0 to 14 of an accepted request, of which 0
 and 1 cancel it, and one for a session that never reaches edge 0, and the test
 takes the one the Q-Channel device saw.
 
+The random_los seeds draw the same way from a stream of their own, with LAUNCH
+set and STAGGER clear, and take the disturbances in another order (abort,
+diag_abort, early_abort, pready_hold, exit_timeout, wake_abort, reset and
+diag_wake for seeds 1 to 8). Each edge disturbance is aimed so that its x0 falls
+at an offset from -2 to +4 of a drawn window's launch edge a, except one draw in
+eight, which is drawn as for random_lbist. Every fourth seed first tries its
+command with STAGGER set as well and checks PSLVERR, ERR = CFG,
+IRQ_STATUS.ERR, STATUS.READY and that no request and no OTP read follow. The
+random_lbist and random_ate cases are the same as before LAUNCH was added.
+
 =========================  ==========================================================
 Disturbance                Stimulus
 =========================  ==========================================================
@@ -480,8 +548,9 @@ random_ate_<n>     One session of gen_ate_case.py with a random CFG_CAPTURE,
                    checked as in ate_session_basic.
 =================  ==============================================================
 
-make test-top runs seeds 1 to 20 of random_lbist and 1 to 8 of random_ate.
-make test-top-random SEEDS=n ATE_SEEDS=m runs seeds 1 to n and 1 to m.
+make test-top runs seeds 1 to 20 of random_lbist, 1 to 8 of random_ate and 1 to
+8 of random_los. make test-top-random SEEDS=n ATE_SEEDS=m LOS_SEEDS=k runs seeds
+1 to n, 1 to m and 1 to k.
 
 Cover points
 ------------
@@ -493,6 +562,9 @@ reached it (see Coverage).
 
 * Abort in each phase, and between the launch and capture pulses (abort_phases,
   abort_capture, unit seq abort_phases).
+* A LOS window, an abort between the launch and the capture, an exit in a LOS
+  window and both LAUNCH refusals (los_abort, los_refused, los_switch; unit seq
+  los_abort_edges, los_refuse, los_ate_refuse).
 * Capture trains of 1 to 4 pulses, every group mask, together and staggered
   (capture_trains, capture_ate_masked for GROUP_MASK 0xF, unit occ
   capture_sweep).
@@ -665,8 +737,15 @@ wtn_fv_occ train       Every capture train gives each        One clk_sys, with t
                        groups pulse together and in the      to the next edge. Any valid
                        order 0 to 3 when staggered, a        CFG_CAPTURE, held. A capture only
                        masked group none, and no pulse       with no train busy, no shift or
-                       after a stop strobe.                  functional clock during a train,
-                                                             reset free.
+                       after a stop strobe. With LAUNCH      functional clock during a train,
+                       set, every unmasked group pulses      reset free. PULSES and STAGGER
+                       exactly once, at the edge after the   free with LAUNCH set.
+                       capture strobe is taken, masked
+                       groups not at all, the train is no
+                       longer busy one edge later, and no
+                       pulse follows a stop (a_los_capture,
+                       a_los_single, a_los_done,
+                       a_los_stop).
 wtn_fv_occ switch      Every dom_clk level lasts at least    clk_sys half period 2 steps,       proved
                        one clk_sys half period, also at a    clk_tst half period 4 or 5 steps
                        switch between the two clocks.        (32 to 24 MHz) or parked low.
@@ -690,7 +769,11 @@ wtn_fv_seq_abort bmc   An APB ABORT releases isolation no    wtn_seq, wtn_qch an
                        completes (limit 24).                 PATS 16, up to 2 slices, the       (bounded)
                                                              Q-Channel device above. OTP,
                                                              MISR, clock and diagnosis answers
-                                                             free.
+                                                             free. CFG_CAPTURE free, LAUNCH
+                                                             included: covers c_abort_los and
+                                                             c_abort_los_launch (an abort
+                                                             between launch and capture) are
+                                                             reached at steps 48 and 49.
 wtn_fv_mask            Two wtn_misr copies behind one        Mask loads, unload and boundary    proved
                        wtn_xctl, whose dom_so differ only    strobes and reset free.
                        on chains the current chain mask
@@ -771,6 +854,9 @@ wtn_fv_occ train       together trains start at train cycle 0      a_train_pulse
 wtn_fv_occ train       masked groups kept on                       a_train_pulse
 wtn_fv_occ train       stop strobe ignored by the group enables    a_train_pulse
 wtn_fv_occ train       stagger offset counts masked groups         a_train_pulse
+wtn_fv_occ train       LOS train end 0                             a_train_pulse, a_los_capture
+wtn_fv_occ train       LOS branch never taken                      a_train_pulse, a_los_capture
+wtn_fv_occ train       LOS train length from the LOC train_length  a_los_done
 wtn_fv_occ switch      clk_sys gate kept open while on clk_tst     a_level_length
 wtn_fv_qch             test mode set with isolation on entry       a_test_after_iso
 wtn_fv_qch             isolation released with test mode           a_iso_release_after_test

@@ -3,7 +3,7 @@
 Watton-LBIST is an in-field logic BIST and scan-compression subsystem for one
 digital domain of a radar transceiver. It drives 160 scan chains of up to 150
 flops from a 64-bit PRPG with phase shifter, compacts them into a 64-bit MISR,
-clocks launch-on-capture through four capture groups, and runs LBIST sessions
+clocks launch-on-capture or launch-on-shift through four capture groups, and runs LBIST sessions
 that are sliced, aborted and timed to the cycle. A tester reaches the same
 chains through 8 ATE channels with 20x compression, and a failing slice is
 rerun by itself to locate its first failing interval. The RTL is SystemVerilog
@@ -50,7 +50,7 @@ written by hand. The specification is doc/interface.rst.
 | Diagnosis: diagnostic session, first failing interval, 160 x 150 capture buffer | built, unit and top-level tests |
 | TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
-| Launch-on-shift (second release) | not built |
+| Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release) | not built |
 | Per-slice control and observation test points (second release) | not built |
 | PRPG shared with the decompressor (second release) | not built |
@@ -88,7 +88,7 @@ make test     # register header, reference models, core under test, unit and top
 make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
 make formal   # SymbiYosys proofs of the crossing wrappers, the clock mux, the TAP and the block's invariants
 make coverage # line, branch and cover-point figures of the last tests built with COVERAGE=1
-make test-top-random SEEDS=200 ATE_SEEDS=40  # more constrained-random seeds than make test-top runs
+make test-top-random SEEDS=200 ATE_SEEDS=40 LOS_SEEDS=40  # more constrained-random seeds than make test-top runs
 ```
 
 The CI entry is `.ci/run`, which installs the packages it uses and runs
@@ -116,6 +116,10 @@ Every figure below was measured by the make target named with it.
 | One RUN_SLICE of 256 patterns at 150 shift and 6 capture cycles, QACCEPTn to QREQn | 40,122 cycles | 40,200 | make test-top (run_slice) |
 | KEYON session of 32 such slices | 1,282,912 cycles | 1,290,000 | make test-top (keyon) |
 | Every LBIST and diagnostic session: port count equal to CYCLES, PREDICT and the model's PREDICT | yes, in every top-level test | equal | make test-top |
+| One launch-on-shift RUN_SLICE of 256 patterns at 150 shift cycles (W = 3) | 39,354 cycles | 40,200 | make test-top (los_run_slice) |
+| Launch-on-shift KEYON session of 32 such slices | 1,258,336 cycles | 1,290,000 | make test-top (los_keyon) |
+| ABORT write to isolation release in a LOS window, x0 from a-2 to a+6 | 13 cycles | 24 | make test-top (los_abort) |
+| Final unload to fault_det in a failing LOS slice | 3 cycles | 8 | make test-top (los_diag) |
 | ABORT write to isolation release, every LBIST phase tried | 13 cycles | 24 | make test-top (abort_phases, abort_capture, abort_early) |
 | End cause to isolation release in every ATE phase, clk_tst at 32 or 24 MHz, parked before, or stopping 0 to 20 cycles after the cause: ABORT, STOP, QACTIVE, tester reset, JTAG reset | at most 21, 24, 22, 18 and 23 cycles | 24 | make test-top (ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset, ate_end_jtag_reset) |
 | ABORT write to isolation release with clk_tst parked before it | 13 cycles (STOP 16 to 17) | 24 | make test-top (ate_abort_parked) |
@@ -125,6 +129,7 @@ Every figure below was measured by the make target named with it.
 | KEYON of 32 slices with one failing slice, then its diagnostic session | 1,282,912 cycles | 1,290,000 | make test-top (diag_keyon) |
 | Stuck-at coverage of the core under test, 8,192 patterns | 98.35% | at least 95% | make faultcov |
 | Launch-on-capture transition coverage, 8,192 patterns | 89.99% | at least 85% | make faultcov |
+| Launch-on-shift transition coverage, 8,192 patterns | 96.63% | none in the requirements | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
 | Constrained-random sessions against the model, 20 LBIST and 8 ATE seeds | 28 of 28 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*) |
@@ -139,7 +144,10 @@ Every figure below was measured by the make target named with it.
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
 unobserved. Faults on the scan-enable, reset and test-mode logic are not in
-the list, because the capture netlist ties those signals. The encoding figure
+the list, because the capture netlist ties those signals. The launch-on-shift
+figure uses the same fault list, with the scan state before the last shift edge
+as the launch frame and the loaded pattern as the capture frame. The capture
+netlist has no scan-path multiplexers, so they are not counted. The encoding figure
 at WARMUP = 4 is 95.5% on the same cubes; WARMUP = 7 is the smallest warm-up at
 which every decompressor stage holds free variables by the first shift.
 
@@ -154,20 +162,23 @@ Outside CI, make test-top-random SEEDS=200 ATE_SEEDS=40 passed 239 of 240
 seeds. The one failure, ATE seed 18, was a bound checker that judged the
 clock-stop force one edge late (design review R33). With the checker corrected
 seed 18 passes, and the other 239 seeds were not run again after that change.
+Those figures are release 1.0's. Outside CI, 136 random_los seeds with 20
+random_lbist and 8 random_ate seeds passed 164 of 164 on the RTL of this
+commit, run through a copy of the runner with the random_los entries that
+dv/run_top.sh now has.
 
 ## Synthesis and layout
 
 `make synth` and `make pnr` run the stock OpenROAD flow on IHP SG13G2 in
 build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
-full size. The die is 1,740 x 900 um. The three RM_IHPSG13_1P_256x64 macros of
-the capture buffer are placed at the core edges by syn/macros.tcl, and
+full size. The die is 1,740 x 1,100 um. The three RM_IHPSG13_1P_256x64 macros
+of the capture buffer are placed at the core edges by syn/macros.tcl, and
 syn/pdn.tcl joins their VDD!, VDDARRAY! and VSS! pins to the core grid by
 Metal5 stripes. Placement runs at a density of 0.45 and leaves a site free on
 each side of every cell, and global routing holds back part of Metal2 and
-Metal3 (syn/fastroute.tcl). Without the free sites, detailed routing still
-had 4,242 violations after its third pass, mostly Metal2 spacing. With them it
-had none after its fifth. clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz,
-asynchronous to each other. Every port has separate minimum and maximum delays. The one
+Metal3 (syn/fastroute.tcl). clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz,
+asynchronous to each other. Every port has separate minimum and maximum
+delays, and dom_se is a single-cycle output, as launch-on-shift needs. The one
 timing exception is a two-cycle setup path from paddr, psel and pwrite to
 prdata, pready and pslverr, because APB4 holds the address from the setup
 phase through the access phase. make pnr ends with syn/check_pnr.py, which
@@ -177,12 +188,10 @@ None of these targets is part of CI.
 
 | Figure (make synth on the current RTL) | Value |
 |---|---|
-| Cells after synthesis, RAM macros included | 35,492 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 790,956 um2 |
-| Setup slack before placement (ideal clocks), clk_sys, slow / fast | 4.34 / 5.46 ns |
-| Setup slack, clk_tst, slow / fast | 14.83 / 15.30 ns |
-| Setup slack, tck, slow / fast | 29.56 / 30.55 ns |
-| Setup slack, clk_mux_sys and clk_mux_tst, slow | 9.79 and 20.59 ns |
+| Cells after synthesis, RAM macros included | 35,478 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 789,552 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 4.23 / 14.83 / 29.56 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_tst | 9.79 / 20.59 ns |
 
 Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
 netlist lacked: the hierarchical read of the layout flow tied the register
@@ -190,55 +199,54 @@ file's JTAG reset, ATE request and COMP_CFG outputs to unknown values (design
 review R30), so synthesis removed the ATE session and the paths that depend on
 COMP_CFG. make elab now reads the design that way too and fails on such a net.
 
-No path fails setup at 64, 32 or 16 MHz before placement. Hold is not
-meaningful before clock tree synthesis, where the RAM macros' hold time gives
--0.73 ns at their data pins with ideal clocks, which the flow repairs after
-placement.
-
 make gl runs the synthesized netlist in Icarus, started from X, with the
 kit's functional RAM model, and checks every control output for unknown values
 from the end of reset to the end of the run. It reads IDCODE and two registers
 through the TAP and its register network, runs a RUN_SLICE of 32 patterns at
 chain length 12 whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the
-reference model's, and an ATE session of 4 patterns at chain length 150,
-started through COMP_CFG, whose 5,880 ate_so care bits equal the model's
-compacted values. On the current RTL it gives 99 passed, 0 failed. It then runs
-wtn_sync_pulse and wtn_ate alone as netlists from X with clk_tst running and
-parked (8 passed, 0 failed).
+reference model's, an ATE session of 4 patterns at chain length 150, started
+through COMP_CFG, whose 5,880 ate_so care bits equal the model's compacted
+values, and a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
+group 2 masked against the model. On the current RTL it gives 127 passed,
+0 failed. It then runs wtn_sync_pulse and wtn_ate alone as netlists from X
+with clk_tst running and parked (8 passed, 0 failed).
 
-make pnr has not been run on the current RTL. The figures below are those of
-release 1.0's RTL, whose netlist lacked the logic named above, so they do not
-stand for the current design, which has about 11,000 more cells. On that RTL
-make pnr passed: every net routed, no router DRC violation, no antenna
-violation, and setup, hold, recovery and removal met at both corners. Detailed
-routing ended with no violation after its fifth pass.
+make pnr passed on the current RTL (run on a copy whose RTL differed from this
+commit's in comments only): every net routed, no router DRC violation, no
+antenna violation, and setup, hold, recovery and removal met at both corners.
+Detailed routing ended with no violation. The first layout of this RTL, on the
+900 um high die of release 1.0, stopped in global routing with overflow in the
+lower right corner after the antenna repair, because the cells, some 11,000
+more than in release 1.0's netlist, filled 54 % of the core. The die was then
+raised to 1,100 um.
 
-| Figure (make pnr on release 1.0's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
+| Figure (make pnr on the current RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
 |---|---|---|---|---|---|
-| Setup slack, ns | 2.84 / 4.81 | 14.98 / 15.36 | 29.86 / 30.67 | 5.71 / 8.93 | 17.97 / 20.30 |
-| Hold slack, ns | 0.31 / 0.13 | 0.52 / 0.15 | 0.58 / 0.24 | 1.48 / 0.04 | 1.63 / 0.43 |
+| Setup slack, ns | 1.76 / 4.71 | 14.96 / 15.35 | 29.92 / 30.70 | 6.12 / 9.09 | 17.36 / 20.05 |
+| Hold slack, ns | 0.40 / 0.17 | 0.45 / 0.15 | 0.49 / 0.15 | 1.71 / 0.23 | 1.31 / 0.29 |
 
-Recovery and removal slack are 5.24 and 0.22 ns at the slow corner, 5.83 and
-0.19 ns at the fast one. The flow gives a design area of 761,642 um2 and
-inserted 4,611 hold buffers. The hold slack of the dom_si outputs against
-clk_mux_sys at the fast corner is 0.04 ns, the smallest margin of the layout.
+Recovery and removal slack are 5.29 and 0.55 ns at the slow corner, 5.85 and
+0.22 ns at the fast one. The flow gives a design area of 904,417 um2 (50 % of
+the core) and 140,698 instances, fill and tap cells included, and inserted
+5,159 hold buffers. The smallest hold margins are 0.15 ns, at clk_tst and tck
+at the fast corner.
 
 The flow repairs hold after clock tree synthesis and after global routing on
 estimated wiring, which gave the clock buffers two to three times the delay
-that extraction gives them after routing. The layout before the current
-settings met hold with a 0.3 ns margin before routing and then missed it by
-0.73 ns at the RAM macros' data pins (slow corner) and by 0.07 ns at the
-dom_si outputs (fast corner). syn/pre_cts.tcl therefore adds 1.0 ns of hold
-margin at the macros' clock pins and 0.3 ns on the dom_clk clocks for those
-repairs only, and syn/post_grt.tcl removes it before detailed routing, so the
-routed design is checked against the SDC alone.
+that extraction gives them after routing. An earlier layout met hold with a
+0.3 ns margin before routing and then missed it by 0.73 ns at the RAM macros'
+data pins (slow corner) and by 0.07 ns at the dom_si outputs (fast corner).
+syn/pre_cts.tcl therefore adds 1.0 ns of hold margin at the macros' clock pins
+and 0.3 ns on the dom_clk clocks for those repairs only, and syn/post_grt.tcl
+removes it before detailed routing, so the routed design is checked against
+the SDC alone.
 
 ## Known issues
 
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make pnr has not been run on the current RTL, which has about 11,000 more cells than the layout of release 1.0 (design review R30), so the block is not a release. The layout is the next step.
+- The layout's final report lists 287 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 25). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
 - After a source reset of wtn_sync_pulse a second event must wait for the fourth destination edge after the first source edge out of the reset, or the two toggles cancel. The ATE never sends two events in that time. This is reasoned, not tested.
@@ -246,6 +254,8 @@ that fail on purpose and do not fail CI.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
 - make mutants has eight of its 78 rows waived or proved equivalent by eqy, above the one in twenty that the requirements allow. Rows 25, 47 and 54 widen loops whose extra pass writes nothing (proved by eqy), rows 20, 41, 83 and 87 change a value that is never read where it differs, and row 78 changes a sink that has no reader, each with its reason in dv/mutants/mutants.tsv. The draw is random and no test can kill such a row, so the budget is unmet rather than met by drawing again.
+- Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is aborted through APB ABORT only (los_abort); QACTIVE, the session watchdog and a system reset inside a LOS window are not tested there. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
+- The seq unit bench takes the LOC train length from the design's package function, so its LOC pulse expectations are not independent of the design. Its LOS expectations are.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
 - Assertions that use $isunknown cannot fail in Verilator, which is two-state. X bounding is checked by the X-seed test and the model's four-valued simulation instead.
