@@ -14,6 +14,7 @@ cores=$(nproc)
 export CI_PARALLEL=${CI_PARALLEL:-0}
 export CI_NICE=${CI_NICE:-10}
 export JOBS=${JOBS:-$(( cores / 4 > 2 ? cores / 4 : 2 ))}
+export TOP_JOBS=${TOP_JOBS:-$(( cores / 2 > 2 ? cores / 2 : 2 ))}
 
 # test-top and the mutants share the model cases
 export CASES=${CASES:-$BUILD/cases}
@@ -29,8 +30,10 @@ run_target() {
   local target=${1#+}
   local niceness=0
   [[ $1 == +* ]] && niceness=$CI_NICE
-  local start=$SECONDS verdict=ok
-  nice -n "$niceness" make --no-print-directory "$target" >"$logs/$target.log" 2>&1 || verdict=failed
+  local start=$SECONDS verdict=ok jobs=$JOBS
+  # the top-level tests and their model cases outlast every other suite, so they get half the cores
+  [[ $target == test-top ]] && jobs=$TOP_JOBS
+  JOBS=$jobs nice -n "$niceness" make --no-print-directory "$target" >"$logs/$target.log" 2>&1 || verdict=failed
   # times is a builtin and must not run in a subshell, which has no children
   local cpu
   times >"$logs/$target.times"
@@ -79,6 +82,6 @@ counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log")
 passed=$(echo "$counts" | awk '{s += $1} END {print s + 0}')
 failed=$(echo "$counts" | awk '{s += $3} END {print s + 0}')
 echo "make steps failed: $steps_failed"
-echo "ci took $((SECONDS - start)) s on $cores cores with JOBS=$JOBS and MUTANT_WORKERS=$MUTANT_WORKERS"
+echo "ci took $((SECONDS - start)) s on $cores cores with JOBS=$JOBS, TOP_JOBS=$TOP_JOBS and MUTANT_WORKERS=$MUTANT_WORKERS"
 echo "$passed passed, $((failed + steps_failed)) failed"
 [ "$steps_failed" -eq 0 ] && [ "$failed" -eq 0 ]
