@@ -599,9 +599,9 @@ requirements' figure.
 =====================  ==============  ==========  ===============
 Check                  Target          Measured    Measured by
 =====================  ==============  ==========  ===============
-Line points of rtl/    at least 90%    92.6%       make coverage
-Branch points of rtl/  at least 90%    98.7%       make coverage
-Cover statements       every one hit   50 of 50    make coverage
+Line points of rtl/    at least 90%    92.9%       make coverage
+Branch points of rtl/  at least 90%    98.4%       make coverage
+Cover statements       every one hit   55 of 55    make coverage
 =====================  ==============  ==========  ===============
 
 Each line of dv/coverage/exclusions.txt names a file, the text of a source

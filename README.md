@@ -56,14 +56,17 @@ written by hand. The specification is doc/interface.rst.
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
 
-The features of release 1.0 are built and tested at the top level, and every
-limit of the specification is met. The RTL at this commit is not a release,
-because make pnr has not been run on it. A review of release 1.0 found that the
-netlist its layout was built from had no path from the TAP to the system
-domain, so that layout had no working ATE session and no register-network
-access (design review R30), and that a system reset during an ATE session hung
-the next ATE session (R26). Both are fixed here, and make synth and make gl pass
-on this RTL. The second release's five features are not built yet.
+The features of release 1.0 and launch-on-shift are built and tested at the
+top level, every limit of the specification is met, no known data corruption
+or hang remains, and make synth, make pnr and make gl pass on this RTL, so this
+commit is a release of release 1.0's features with launch-on-shift added. A
+review of release 1.0 had found that the netlist its layout was built from had
+no path from the TAP to the system domain, so that layout had no working ATE
+session and no register-network access (design review R30), and that a system
+reset during an ATE session hung the next ATE session (R26). Both are fixed,
+and the layout below is of the fixed RTL. The second release is not complete:
+staggered shift, test points, the shared PRPG and memory BIST are not built.
+The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
 
@@ -95,17 +98,13 @@ The CI entry is `.ci/run`, which installs the packages it uses and runs
 `make ci`. That builds the testbenches with coverage counting, runs lint,
 elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
-make ci starts every suite at once, each with two jobs, and runs the mutants at
-a lower priority on the cores the others leave, with as many rows side by side
-as the cores and memory allow. On a clean clone with an empty HOME and 8 cores,
-with no other work on the machine but one mutant row run by hand, .ci/run took
-24 minutes 39 seconds (101 minutes of CPU time), within the aim of 30 minutes.
-That run counted 526 passed, 2 failed: one mutant row whose RTL line had been
-removed, which left the table before this commit, and the mutants step it
-failed. The replacement row was killed when run alone. make mutants, run again
-alone on a clean clone of this commit, gave 73 passed, 0 failed and 5 waived in
-6 minutes with 4 workers. The whole .ci/run has not been repeated on this
-commit.
+make ci starts every suite at once, each with two jobs and the top-level tests
+with half the cores, and runs the mutants at a lower priority on the cores the
+others leave, with as many rows side by side as the cores and memory allow. On
+a clean clone of this commit's tests with an empty HOME and 8 cores, with no
+other work on the machine, .ci/run took 29 minutes 24 seconds, of which make ci
+27 minutes 10 seconds (176 minutes of CPU time), within the aim of 30 minutes,
+and counted 595 passed, 0 failed. Only this README differed from that clone.
 
 ## Measured results
 
@@ -132,14 +131,14 @@ Every figure below was measured by the make target named with it.
 | Launch-on-shift transition coverage, 8,192 patterns | 96.63% | none in the requirements | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
-| Constrained-random sessions against the model, 20 LBIST and 8 ATE seeds | 28 of 28 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*) |
+| Constrained-random sessions against the model, 20 LBIST, 8 ATE and 8 LOS seeds | 36 of 36 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.8% | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.9% | at least 90% | make coverage |
 | Branch points of rtl/ reached by the tests | 98.4% | at least 90% | make coverage |
-| Cover statements of the test plan hit | 50 of 50 | every one | make coverage |
+| Cover statements of the test plan hit | 55 of 55 | every one | make coverage |
 | Formal proofs and covers | 15 proved (13 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by eqy, or waived, every RTL file of more than 40 lines with at least three | 70 killed, 3 proved equivalent, 5 waived, of 78 | every row, at most one in twenty waived or equivalent (not met, see known issues) | make mutants |
+| Mutant rows killed by a named test, proved equivalent by eqy, or waived, every RTL file of more than 40 lines with at least three | 75 killed, 3 proved equivalent, 5 waived, of 83 | every row, at most one in twenty waived or equivalent (not met, see known issues) | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -253,7 +252,7 @@ that fail on purpose and do not fail CI.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
-- make mutants has eight of its 78 rows waived or proved equivalent by eqy, above the one in twenty that the requirements allow. Rows 25, 47 and 54 widen loops whose extra pass writes nothing (proved by eqy), rows 20, 41, 83 and 87 change a value that is never read where it differs, and row 78 changes a sink that has no reader, each with its reason in dv/mutants/mutants.tsv. The draw is random and no test can kill such a row, so the budget is unmet rather than met by drawing again.
+- make mutants has eight of its 83 rows waived or proved equivalent by eqy, above the one in twenty that the requirements allow. Rows 25, 47 and 54 widen loops whose extra pass writes nothing (proved by eqy), rows 20, 41, 83 and 87 change a value that is never read where it differs, and row 78 changes a sink that has no reader, each with its reason in dv/mutants/mutants.tsv. The draw is random and no test can kill such a row, so the budget is unmet rather than met by drawing again.
 - Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is aborted through APB ABORT only (los_abort); QACTIVE, the session watchdog and a system reset inside a LOS window are not tested there. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
 - The seq unit bench takes the LOC train length from the design's package function, so its LOC pulse expectations are not independent of the design. Its LOS expectations are.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
