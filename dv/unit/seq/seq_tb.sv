@@ -2614,27 +2614,32 @@ module seq_tb;
     repeat (4) tick();
   endtask
 
+  // waits for the session to end and checks the framer's normal end against the trace
+  task automatic finish_ate(input int unsigned q);
+    int done_edge;
+    wait_idle(5000);
+    done_edge = -1;
+    for (int m = q; m < trace.size(); m++) begin
+      if (trace[m].ate_done) begin
+        done_edge = m;
+        break;
+      end
+    end
+    if (done_edge < 0) error("framer never done");
+    else check_ate(q, done_edge, 1, ERR_NONE, 0);
+  endtask
+
   // accepted sessions that end after the final unload, each followed by an lbist session
   task automatic test_ate_session();
     for (int n = 0; n < 4; n++) begin
       comp_cfg_t request;
       int unsigned q;
-      int done_edge;
       ate_config();
       request = random_ate_cfg();
       wait_ready();
       ate_update(request);
       q = ate_edge;
-      wait_idle(5000);
-      done_edge = -1;
-      for (int m = q; m < trace.size(); m++) begin
-        if (trace[m].ate_done) begin
-          done_edge = m;
-          break;
-        end
-      end
-      if (done_edge < 0) error("framer never done");
-      else check_ate(q, done_edge, 1, ERR_NONE, 0);
+      finish_ate(q);
       if (!ctrl_if.comp_status.running) error("COMP_STATUS.RUNNING not set");
       test_session(1, 2, 32, 8, 0);
     end
@@ -3130,7 +3135,6 @@ module seq_tb;
     comp_cfg_t request;
     int unsigned k_min;
     int unsigned q;
-    int done_edge;
     for (int n = 0; n < 8; n++) begin
       ctrl_if.cfg.capture = random_capture();
       ctrl_if.cfg.capture.launch = 1;
@@ -3165,16 +3169,7 @@ module seq_tb;
     tick();
     if (!ctrl_if.status.busy || ctrl_if.comp_status.refused || ctrl_if.comp_status.k_small)
       error("request not accepted with LAUNCH cleared");
-    wait_idle(5000);
-    done_edge = -1;
-    for (int m = q; m < trace.size(); m++) begin
-      if (trace[m].ate_done) begin
-        done_edge = m;
-        break;
-      end
-    end
-    if (done_edge < 0) error("framer never done");
-    else check_ate(q, done_edge, 1, ERR_NONE, 0);
+    finish_ate(q);
   endtask
 
   // LOS and LOC sessions in turn, with an ate session between two of them
@@ -3193,22 +3188,12 @@ module seq_tb;
       if (n == 2) begin
         comp_cfg_t request;
         int unsigned q;
-        int done_edge;
         ate_config();
         request = random_ate_cfg();
         wait_ready();
         ate_update(request);
         q = ate_edge;
-        wait_idle(5000);
-        done_edge = -1;
-        for (int m = q; m < trace.size(); m++) begin
-          if (trace[m].ate_done) begin
-            done_edge = m;
-            break;
-          end
-        end
-        if (done_edge < 0) error("framer never done");
-        else check_ate(q, done_edge, 1, ERR_NONE, 0);
+        finish_ate(q);
       end
     end
   endtask
