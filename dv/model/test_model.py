@@ -447,13 +447,9 @@ def unload_order_short_chain():
 
 # kyupy
 
-@check
-def compiled_kyupy_matches_kyupy():
-    import cut_kyupy
+def _compiled_matches_kyupy(cut, rng):
     import wtn_sim4
-    cut = cut_kyupy.CutSim(patterns=16)
     logic = cut._sim(4)
-    rng = np.random.default_rng(21)
     start = rng.integers(0, 256, logic.c.shape, dtype=np.uint8)
     outputs = logic.c_locs[logic.ops[:, 1]]
     logic.c[...] = start
@@ -462,6 +458,12 @@ def compiled_kyupy_matches_kyupy():
     logic.c[...] = start
     wtn_sim4.prop4(logic.ops, logic.c_locs, logic.c)
     assert np.array_equal(logic.c[outputs], expected)
+
+
+@check
+def compiled_kyupy_matches_kyupy():
+    import cut_kyupy
+    _compiled_matches_kyupy(cut_kyupy.CutSim(patterns=16), np.random.default_rng(21))
 
 
 @check
@@ -519,14 +521,7 @@ def compiled_scan_netlist_matches_kyupy():
     cut = cut_kyupy.ScanSim(patterns=16)
     logic = cut._sim(4)
     rng = np.random.default_rng(23)
-    start = rng.integers(0, 256, logic.c.shape, dtype=np.uint8)
-    outputs = logic.c_locs[logic.ops[:, 1]]
-    logic.c[...] = start
-    logic.c_prop()
-    expected = logic.c[outputs].copy()
-    logic.c[...] = start
-    wtn_sim4.prop4(logic.ops, logic.c_locs, logic.c)
-    assert np.array_equal(logic.c[outputs], expected)
+    _compiled_matches_kyupy(cut, rng)
 
     # and through the shift of a state with X cells, kyupy first
     state = rng.integers(0, 2, (16, wm.CHAINS, 150), dtype=np.uint8)
