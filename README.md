@@ -105,8 +105,9 @@ a clean clone of this commit's tests with an empty HOME and 8 cores, with no
 other work on the machine, .ci/run took 29 minutes 24 seconds, of which make ci
 27 minutes 10 seconds (176 minutes of CPU time), within the aim of 30 minutes,
 and counted 595 passed, 0 failed. This README, the test plan's coverage
-figures and one task shared by three tests of the seq unit bench differ from
-that clone. make test-unit-seq, run again after that change, gave 72 passed,
+figures, one task shared by three tests of the seq unit bench and one helper
+shared by two model tests differ from that clone. make test-unit-seq and make
+test-model, run again after those changes, gave 72 passed and 32 passed,
 0 failed.
 
 ## Measured results
