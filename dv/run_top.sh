@@ -21,14 +21,20 @@ if [[ ${COVERAGE:-0} == 1 ]]; then
 fi
 mkdir -p "$BUILD/cov"
 
+# the bench's c++ build peaks near 2 GB with coverage counting
+source scripts/memory_slots.sh
+
 build_bench() {
+  take_memory 2
   if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
       --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
       dv/tests/top/t_watchdog.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
+    release_memory
     tail -n 30 "$BUILD/logs/build.log"
     echo "build failed"
     return 1
   fi
+  release_memory
 }
 if [[ ${1:-} == --build-only ]]; then
   build_bench

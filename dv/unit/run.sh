@@ -24,6 +24,7 @@ case $unit in
     bench=(dv/unit/seq/seq_tb.sv)
     # the bench's c++ takes four times as long to build at -Os
     cflags=(-CFLAGS -O0)
+    build_memory=3
     ;;
   misr)
     checkers=(wtn_misr_chk wtn_prpg_chk)
@@ -38,7 +39,7 @@ case $unit in
     bench=(dv/tb/wtn_tb_jtag_pkg.sv dv/unit/tap/tap_tb.sv)
     # the network tests make one c++ file that takes minutes at -Os
     cflags=(-CFLAGS -O0)
-    heavy_build=1
+    build_memory=6
     ;;
   diag)
     checkers=(wtn_diag_chk)
@@ -70,26 +71,9 @@ if [[ ${COVERAGE:-0} == 1 ]]; then
 fi
 mkdir -p "$build/cov"
 
-# the tap bench's c++ needs about 4 GB to compile. Its builds from this
-# checkout wait for one of a few slots, one per 6 GB of memory, so that
-# mutant builds side by side never run the machine out of memory.
-if [[ ${heavy_build:-0} == 1 ]]; then
-  slots=$(awk '/^MemTotal:/ { print int($2 / 6291456) }' /proc/meminfo)
-  [[ $slots -gt 0 ]] || slots=1
-  mkdir -p build/locks
-  slot_taken=0
-  while [[ $slot_taken == 0 ]]; do
-    for ((slot = 1; slot <= slots; slot++)); do
-      exec {slot_lock}>"build/locks/heavy_build_$slot"
-      if flock -n "$slot_lock"; then
-        slot_taken=1
-        break
-      fi
-      exec {slot_lock}>&-
-    done
-    [[ $slot_taken == 1 ]] || sleep 2
-  done
-fi
+# peak memory of the c++ build in gigabytes, measured with coverage counting
+source scripts/memory_slots.sh
+take_memory "${build_memory:-1}"
 
 if ! verilator --binary -j "$JOBS" "${cflags[@]}" "${coverage[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ps/1ps --top-module "${unit}_tb" -y "$rtl" -y "$rtl/chk" +libext+.sv \
@@ -98,7 +82,7 @@ if ! verilator --binary -j "$JOBS" "${cflags[@]}" "${coverage[@]}" --timing --as
   echo "build failed, see $build/build.log"
   exit 1
 fi
-[[ -n ${slot_lock:-} ]] && exec {slot_lock}>&-
+release_memory
 if [[ ${1:-} == --build-only ]]; then
   exit 0
 fi
