@@ -333,9 +333,9 @@ each failing case, its severity, the fix and the test or run that covers it.
        enables, each with the shortest test that kills it. Surviving rows got
        new tests (wtn_diag ram_rows, wtn_tap trst_static, reset_short). Rows
        whose mutant does not build left the table and were drawn again.
-     - make mutants. Eight rows are waived or proved equivalent by eqy, above
-       the one in twenty that the requirements allow (see the README's known
-       issues).
+     - make mutants. One row is waived and eight are proved equivalent, by
+       eqy, by the equivalence passes of Yosys or by SymbiYosys from reset (see
+       the test plan's mutant section).
    * - R35
      - make ci ran its suites in three slots of half the cores, generated the
        model cases one after another and built every mutant with coverage

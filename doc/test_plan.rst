@@ -894,11 +894,106 @@ hold declarations only and have no rows. Each row names the shortest test that
 kills it, a single test of a unit bench where one reaches the line
 (unit-<bench>:<test>) and a top-level test otherwise. A failing test, checker
 or cycle watchdog kills a row, but a build error or a wall-clock time-out does
-not. An equivalent row is proved equivalent by eqy where eqy can decide it, and
-is waived with its reason in the table otherwise. A row whose line was removed
-from the RTL, or whose mutant does not build under lint, leaves the table, and
-a new row is drawn for its file. Eight rows are waived or proved equivalent,
-above the one in twenty that the requirements allow.
+not. A row that no test can kill names a tool proof instead, and a row that no
+tool decides is waived with its reason in the table. At most two rows of the
+table may be waived, and make mutants fails with more. A row leaves the table
+only when its mutant does not build under lint or no line of the RTL does its
+job any more.
+
+=====================  =====================================================
+Test column            Proof
+=====================  =====================================================
+eqy:<module>           eqy, the mutated module against the original
+equiv:<module>         Yosys on both modules flattened, nets paired by name,
+                       identical cells merged by equiv_struct and the rest
+                       proved by equiv_simple and equiv_induct, which is
+                       equivalence from every pair of equal states
+pdr:<module>           SymbiYosys on a miter of both modules started in
+                       reset, with two engines side by side, abc scorr and
+                       abc &scorr, each followed by pdr
+pdr-macros:<module>    as pdr, with WTN_IHP_MACROS defined and the kit's
+                       functional model of RM_IHPSG13_1P_256x64 read beside
+                       the RTL, as synthesis reads the design
+=====================  =====================================================
+
+scripts/mutants.py writes every proof file from the row itself, and the
+original side is a copy of rtl/ taken together with the mutated one. In a pdr
+proof the wrapper holds every input whose name contains rst or reset asserted
+(low where the name ends in _n) until every clock input, found by its name
+(clk, tck, clk_sys, a_clk and the like), has risen once from low, and from then
+on asserts that the outputs of the two copies agree. With more than one clock
+the proof runs with multiclock on. A flop without a reset starts at zero in
+both copies, and an x of the RTL reads as zero in both. In a trial run an x
+left in the miter was taken for a don't-care by the optimizer and hid a real
+difference, so every x is removed before any optimization that is not -keepdc.
+A pdr proof may take MUTANT_PROOF_LIMIT seconds (300). A counterexample, an
+error or a time-out leaves the row not proved, and make mutants counts it as
+failed.
+
+Each proof kind was first run on rows that tests kill, to show that it finds a
+difference: pdr on rows 40 (wtn_ate), 50 (wtn_net) and 62 (wtn_seq_cmd),
+pdr-macros on row 56 (wtn_diag) and equiv on row 90 (wtn_top). Each ended not
+proved, the pdr kinds with a counterexample and equiv with qreq_n unproven.
+
+The rows that no test can kill are these.
+
+=====  ====================  ==================================================
+Row    Test                  Why no test can kill it
+=====  ====================  ==================================================
+20     waived                job_slot is written when every job starts and read
+                             only while a job runs. pdr:wtn_gold did not decide
+                             it in 300 s, nor in a trial of 1,200 s.
+25     eqy:wtn_dec           the widened loop's extra pass writes nothing
+41     pdr:wtn_ate           last_due is read only in FRAME_CAPTURE and
+                             FRAME_DONE, which follow FRAME_SHIFT at phase_last,
+                             and tst_shift is high exactly in FRAME_SHIFT
+47     eqy:wtn_dec           the widened loop's extra pass writes nothing
+54     eqy:wtn_prpg          the widened loop's extra pass writes nothing
+78     equiv:wtn_top         unused_strobes has no reader
+83     pdr:wtn_net           busy_seen is read only while pending is set, and
+                             the send that sets pending clears it
+87     pdr-macros:wtn_diag   A_BIST_EN is tied low, so the macro takes A_REN and
+                             ignores A_BIST_REN
+99     pdr:wtn_seq_cmd       refused is read only in CMD_ANSWER, and every path
+                             there writes it first
+=====  ====================  ==================================================
+
+Rows 2, 4, 15, 16, 17, 21 and 22 had left the table when their lines were
+rewritten, moved to another file or removed, while the logic they faulted stayed
+in the design. Each is back under a new id with its original fault, taken from
+the first table, on the line that now does the same job.
+
+====  ====  ======================================================  ======================
+Old   New   Line that now does the job                              Test
+====  ====  ======================================================  ======================
+2     98    wtn_seq.sv, the PREDICT update at an early end, which    unit-seq:session
+            now also excludes ATE sessions
+4     99    wtn_seq_cmd.sv, the reset value of refused, the flop     pdr:wtn_seq_cmd
+            behind cmd_refused, which moved there from wtn_seq
+15    100   wtn_acc_regs.sv, the ATE_MASK match in the address       unit-tap:net_access
+            decode that APB and the network share (the line of
+            row 32)
+16    101   wtn_acc_regs.sv, config_locked, which now also holds     unit-tap:net_access
+            while a command waits
+17    102   wtn_acc.sv, access_valid, which now also waits for the   unit-tap:net_meet_write
+            bus reset flop
+21    103   wtn_clk_mux.sv, open_a, which returns the domain to      unit-occ:mux_switch
+            clk_sys once the tester request is gone and clk_tst is
+            off, a decision of wtn_occ's state machine before
+22    104   wtn_occ.sv, sys_owned, now taken from the mux. The       unit-occ:functional
+            compare it held is gone, so the fault is the negation
+            that the == to != swap made of it
+====  ====  ======================================================  ======================
+
+When those rows left, rows 31 to 35 were drawn for the files of rows 2, 15, 16,
+21 and 22, row 36 for row 4 and row 92 for row 17. The commit that dropped rows
+48, 55 and 79 added rows 80 to 83, 85 and 87. Every drawn row stays, and no
+row's fault has been rewritten. Row 79 set wtn_xctl's entry flag in reset and
+found a real bug (design review R32). The fix rewrote its line, and row 85,
+which restores the old line, is killed by reset_short, so row 79 has no new
+row. Rows 48 and 55 each widen a generate loop by one pass, which selects past
+the end of a vector (row 55 only where WTN_IHP_MACROS is defined), and
+Verilator -Wall rejects that, so their mutants do not build.
 
 make mutants builds each mutant copy without coverage counting, through ccache
 and with the C++ compiled at -O0 (MUTANT_OPT_FAST), and runs MUTANT_WORKERS rows

@@ -8,12 +8,14 @@ fill FILE COUNT        add rows to FILE until it has COUNT, on lines that decide
 new REV                add a 'pending' row for every line of rtl/ (interfaces and checkers left
                        out) added since git revision REV that an operator applies to
 run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test: unit-<name> (the whole
-                       unit suite), unit-<name>:<test>[,<test>], top:<test>, or eqy:<module>,
-                       which proves the mutated module equivalent
+                       unit suite), unit-<name>:<test>[,<test>], top:<test>, eqy:<module> and
+                       equiv:<module>, which prove the mutated module equivalent with eqy or with
+                       the equiv passes of Yosys, or pdr:<module> and pdr-macros:<module>, which
+                       prove it equivalent to the original from reset with SymbiYosys
 
 MUTANT_WORKERS (4) rows run side by side, MUTANT_JOBS (2) make jobs of a top-level build,
 MUTANT_OPT_FAST (-O0) the c++ optimization of the mutant builds, MUTANT_TIMEOUT (1500) seconds
-for a build or a test run.
+for a build or a test run, MUTANT_PROOF_LIMIT (300) seconds for a pdr proof.
 """
 import csv
 import os
@@ -204,7 +206,7 @@ def prove_equivalent(row, work):
     # list, so that a mutant in a package or a submodule is seen, and with interface ports as ports
     top = row["test"].split(":", 1)[1]
     script = work / "equivalence.eqy"
-    script.write_text(EQY_SCRIPT.format(top=top, gold=ROOT / "rtl" / "wtn.f", gate=work / "rtl" / "wtn.f"))
+    script.write_text(EQY_SCRIPT.format(top=top, gold=work / "gold" / "wtn.f", gate=work / "rtl" / "wtn.f"))
     status = command(["eqy", "-f", "-j", BUILD_JOBS, script.name], dict(os.environ), work / "eqy.log", cwd=work)
     return "equivalent" if status == 0 else "not proved"
 
@@ -231,6 +233,167 @@ def command(args, env, log, cwd=ROOT):
             return None
 
 
+# pdr:<module> rows: the original and the mutated module side by side in one miter, started in
+# reset and proved by SymbiYosys with abc pdr. pdr-macros:<module> reads the design as synthesis
+# does, with WTN_IHP_MACROS defined and the kit's functional model of RM_IHPSG13_1P_256x64.
+# Every flop without a reset starts at zero in both copies, and an x of the RTL is read as zero,
+# so that no optimization can take it for a don't-care. The cells that make an x of their own
+# (a select past the end, a division by zero) are mapped to gates first, so that theirs is too.
+MITER_SCRIPT = """{kit}read_slang {defines}-F {gold} --top {top} --allow-toplevel-iface-ports
+prep -flatten -top {top}
+rename {top} gold
+design -stash gold
+{kit}read_slang {defines}-F {gate} --top {top} --allow-toplevel-iface-ports
+prep -flatten -top {top}
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+memory_map
+setundef -zero -init
+techmap t:$shiftx t:$div t:$mod t:$divfloor t:$modfloor
+setundef -zero
+write_rtlil miter.il
+"""
+
+PROOF_SBY = """[options]
+mode prove
+timeout {limit}
+{multiclock}
+
+[engines]
+abc scorr; pdr
+abc &get -n; &scorr; &put; pdr
+
+[script]
+read_rtlil miter.il
+read_verilog -sv -formal proof.sv
+prep -top wtn_proof
+
+[files]
+miter.il
+proof.sv
+"""
+
+# equiv:<module> rows: both modules flattened in plain Yosys, their nets paired by name, identical
+# cells merged by equiv_struct and the rest proved by equiv_simple and equiv_induct, which is
+# equivalence from every pair of equal states
+EQUIV_SCRIPT = """read_slang -F {gold} --top {top} --allow-toplevel-iface-ports
+prep -flatten -top {top}
+setundef -zero
+rename {top} gold
+design -stash gold
+read_slang -F {gate} --top {top} --allow-toplevel-iface-ports
+prep -flatten -top {top}
+setundef -zero
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+memory_map
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct -icells
+equiv_simple
+equiv_induct
+equiv_status -assert
+"""
+
+
+def prove_structural(row, work):
+    top = row["test"].split(":", 1)[1]
+    (work / "equiv.ys").write_text(EQUIV_SCRIPT.format(top=top, gold=work / "gold" / "wtn.f",
+                                                       gate=work / "rtl" / "wtn.f"))
+    status = command(["yosys", "-q", "-l", "equiv.log", "-s", "equiv.ys"], dict(os.environ),
+                     work / "yosys.log", cwd=work)
+    log = (work / "equiv.log").read_text(errors="replace") if (work / "equiv.log").exists() else ""
+    return "equivalent" if status == 0 and "Equivalence successfully proven!" in log else "not proved"
+
+
+CLOCK = re.compile(r"^(clk|clk_\w+|\w+_clk|tck)$")
+RESET = re.compile(r"(^|_)(rst|reset)(_|$)")
+PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "300"))
+WAIVER_LIMIT = 2
+
+
+def kit_model():
+    kit = Path(os.environ.get("PDK_ROOT", "/nonexistent")) / "ihp-sg13g2" / "libs.ref" / "sg13g2_sram" / "verilog"
+    files = [kit / "RM_IHPSG13_1P_256x64_c2_bm_bist.v", kit / "RM_IHPSG13_1P_core_behavioral_bm_bist.v"]
+    return files if all(f.exists() for f in files) else None
+
+
+def proof_wrapper(ports):
+    # ports: (direction, width, name) of the miter, inputs in_<name> and the output trigger. Names
+    # of interface ports hold a dot, so every name is written escaped.
+    inputs = [(width, name) for direction, width, name in ports if direction == "input"]
+    clocks = [name for _, name in inputs if CLOCK.match(name[3:])]
+    resets = [name for _, name in inputs if RESET.search(name[3:])]
+    held = " && ".join(f"!\\{name} " if name.endswith("_n") else f"\\{name} " for name in resets) or "1'b1"
+    lines = ["module wtn_proof ("]
+    lines.append(",\n".join(f"    input wire [{width - 1}:0] \\{name} " for width, name in inputs))
+    lines.append(");")
+    lines.append("  wire trigger;")
+    lines.append("  miter u_miter (")
+    lines.append(",\n".join(f"      .\\{name} (\\{name} )" for _, name in inputs) + ",\n      .trigger(trigger)")
+    lines.append("  );")
+    if len(clocks) > 1:
+        # every reset is held until each clock has risen once from low, so that every flop has
+        # taken its reset before the outputs are compared
+        width = len(clocks)
+        joined = "{" + ", ".join(f"\\{name} " for name in clocks) + "}"
+        lines.append(f"  reg [{width - 1}:0] clock_last = '1;")
+        lines.append(f"  reg [{width - 1}:0] clock_seen = '0;")
+        lines.append("  always @($global_clock) begin")
+        lines.append(f"    clock_last <= {joined};")
+        lines.append(f"    clock_seen <= clock_seen | ({joined} & ~clock_last);")
+        lines.append("  end")
+        lines.append("  wire started = &clock_seen;")
+    else:
+        lines.append("  reg started = 1'b0;")
+        event = f"posedge \\{clocks[0]} " if clocks else "$global_clock"
+        lines.append(f"  always @({event}) started <= 1'b1;")
+    lines.append("  always @* begin")
+    lines.append(f"    if (!started) assume ({held});")
+    lines.append("    if (started) assert (!trigger);")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n", len(clocks) > 1
+
+
+def prove_from_reset(row, work):
+    kind, top = row["test"].split(":", 1)
+    kit_read, defines = "", ""
+    if kind == "pdr-macros":
+        kit = kit_model()
+        if kit is None:
+            (work / "proof.log").write_text("no kit model of RM_IHPSG13_1P_256x64 under PDK_ROOT\n")
+            return "not proved"
+        kit_read = f"read_verilog -DFUNCTIONAL {' '.join(map(str, kit))}\n"
+        defines = "-D WTN_IHP_MACROS "
+    (work / "miter.ys").write_text(MITER_SCRIPT.format(
+        top=top, gold=work / "gold" / "wtn.f", gate=work / "rtl" / "wtn.f", kit=kit_read,
+        defines=defines))
+    if command(["yosys", "-q", "-l", "miter.log", "-s", "miter.ys"], dict(os.environ), work / "yosys.log",
+               cwd=work) != 0:
+        return "not proved"
+    ports = []
+    for text in (work / "miter.il").read_text().splitlines():
+        match = re.match(r"\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$", text)
+        if match:
+            ports.append((match.group(2), int(match.group(1) or 1), match.group(3)))
+    wrapper, multiclock = proof_wrapper(ports)
+    (work / "proof.sv").write_text(wrapper)
+    (work / "proof.sby").write_text(PROOF_SBY.format(limit=PROOF_LIMIT,
+                                                     multiclock="multiclock on" if multiclock else ""))
+    status = command(["sby", "-f", "proof.sby"], dict(os.environ), work / "proof.log", cwd=work)
+    log = (work / "proof.log").read_text(errors="replace")
+    # a time-out, an error or an undecided engine is never a proof
+    return "equivalent" if status == 0 and re.search(r"DONE \(PASS, rc=0\)", log) else "not proved"
+
+
 def mutant_env(work):
     env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD=str(work / "build"), COVERAGE="0",
                JOBS=BUILD_JOBS, OBJCACHE=os.environ.get("OBJCACHE") or shutil.which("ccache") or "")
@@ -240,8 +403,10 @@ def mutant_env(work):
 
 
 def apply(row, work):
+    # the original is copied too, so that a proof compares the mutant with the same revision
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
+    shutil.copytree(ROOT / "rtl", work / "gold")
+    shutil.copytree(work / "gold", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines()
     hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
@@ -294,9 +459,11 @@ def run_one(row):
     if not apply(row, work):
         result["verdict"] = "line gone"
         return result
-    if row["test"].startswith("eqy:"):
+    if row["test"].startswith(("eqy:", "equiv:", "pdr:", "pdr-macros:")):
         start = time.monotonic()
-        result["verdict"] = prove_equivalent(row, work)
+        prove = {"eqy": prove_equivalent, "equiv": prove_structural}.get(row["test"].split(":")[0],
+                                                                         prove_from_reset)
+        result["verdict"] = prove(row, work)
         result["test"] = time.monotonic() - start
         return result
     commands = test_commands(row["test"])
@@ -334,7 +501,7 @@ def run_one(row):
 def cost(row):
     # longest first: top-level builds, then proofs, then the unit benches
     test = row["test"]
-    return 0 if test.startswith("top:") else 1 if test.startswith("eqy:") else 2
+    return 0 if test.startswith("top:") else 1 if test.startswith(("eqy:", "equiv:", "pdr")) else 2
 
 
 def run(selection):
@@ -344,21 +511,28 @@ def run(selection):
     order = sorted(range(len(rows)), key=lambda i: cost(rows[i]))
     with ThreadPoolExecutor(max(1, WORKERS)) as pool:
         done = dict(zip(order, pool.map(run_one, [rows[i] for i in order])))
-    killed = waived = equivalent = 0
+    killed = waived = equivalent = by_pdr = by_yosys = 0
     for index, row in enumerate(rows):
         result = done[index]
         verdict = result["verdict"]
         killed += verdict == "killed"
         waived += verdict == "waived"
         equivalent += verdict == "equivalent"
+        by_pdr += verdict == "equivalent" and row["test"].startswith("pdr")
+        by_yosys += verdict == "equivalent" and row["test"].startswith("equiv:")
         test = "waived" if row["test"].startswith("waived") else row["test"]
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} "
               f"build {result['build']:.0f} s test {result['test']:.0f} s {test}")
     print(f"{len(rows)} rows in {time.monotonic() - started:.0f} s with {WORKERS} workers")
     print(f"{waived} waived, listed with their reasons in {TABLE.relative_to(ROOT)}")
-    print(f"{equivalent} proved equivalent by eqy")
-    print(f"{killed + equivalent} passed, {len(rows) - killed - waived - equivalent} failed")
-    return killed + waived + equivalent == len(rows)
+    # waivers past the requirements' limit fail the run
+    over = max(0, waived - WAIVER_LIMIT)
+    if over:
+        print(f"{waived} waived rows are more than the requirements' limit of {WAIVER_LIMIT}")
+    print(f"{equivalent - by_pdr - by_yosys} proved equivalent by eqy, {by_pdr} by SymbiYosys (abc pdr) "
+          f"from reset, {by_yosys} by the equiv passes of Yosys")
+    print(f"{killed + equivalent} passed, {len(rows) - killed - waived - equivalent + over} failed")
+    return killed + waived + equivalent == len(rows) and not over
 
 
 if __name__ == "__main__":

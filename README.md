@@ -142,7 +142,7 @@ Every figure below was measured by the make target named with it.
 | Branch points of rtl/ reached by the tests | 98.4% | at least 90% | make coverage |
 | Cover statements of the test plan hit | 55 of 55 | every one | make coverage |
 | Formal proofs and covers | 15 proved (13 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by eqy, or waived, every RTL file of more than 40 lines with at least three | 75 killed, 3 proved equivalent, 5 waived, of 83 | every row, at most one in twenty waived or equivalent (not met, see known issues) | make mutants |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 81 killed, 8 proved equivalent (3 by eqy, 4 by SymbiYosys from reset, 1 by Yosys), 1 waived, of 90 | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -256,7 +256,7 @@ that fail on purpose and do not fail CI.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
-- make mutants has eight of its 83 rows waived or proved equivalent by eqy, above the one in twenty that the requirements allow. Rows 25, 47 and 54 widen loops whose extra pass writes nothing (proved by eqy), rows 20, 41, 83 and 87 change a value that is never read where it differs, and row 78 changes a sink that has no reader, each with its reason in dv/mutants/mutants.tsv. The draw is random and no test can kill such a row, so the budget is unmet rather than met by drawing again.
+- make mutants proves rows 41, 83, 87 and 99 equivalent with SymbiYosys and abc pdr from reset, and row 78 with the equiv passes of Yosys, where the requirements name eqy or mcy. eqy pairs registers by name, so it cannot prove a reset value or a register that differs only where it is never read. It failed on the changed register's partition of rows 83 and 99, the table records the same for row 41, and on wtn_top it splits into 30,800 partitions. The pdr proofs start every flop without a reset at zero in both copies and read an x of the RTL as zero, so they do not cover other power-up values of those flops. Row 20 stays waived, within the two that the requirements allow, because pdr:wtn_gold does not decide it in 300 s, nor did it in a trial of 1,200 s.
 - Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is aborted through APB ABORT only (los_abort); QACTIVE, the session watchdog and a system reset inside a LOS window are not tested there. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
 - The seq unit bench takes the LOC train length from the design's package function, so its LOC pulse expectations are not independent of the design. Its LOS expectations are.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
