@@ -77,6 +77,7 @@ module wtn_acc_regs
     REG_MISR_LO,
     REG_MISR_HI,
     REG_COMP_STATUS,
+    REG_CFG_SHIFT,
     REG_DIAG_DATA,
     REG_ATE_MASK
   } reg_e;
@@ -89,6 +90,7 @@ module wtn_acc_regs
   // storage
   cfg_session_t cfg_session;
   cfg_capture_t cfg_capture;
+  cfg_shift_t cfg_shift;
   cfg_qch_t cfg_qch;
   logic [QTIMEOUT_W-1:0] cfg_qtimeout;
   logic [OTP_BASE_W-1:0] cfg_otp_base;
@@ -127,6 +129,7 @@ module wtn_acc_regs
       ADDR_MISR_LO: result.sel = REG_MISR_LO;
       ADDR_MISR_HI: result.sel = REG_MISR_HI;
       ADDR_COMP_STATUS: result.sel = REG_COMP_STATUS;
+      ADDR_CFG_SHIFT: result.sel = REG_CFG_SHIFT;
       default: ;
     endcase
     for (int word = 0; word < DIAG_DATA_WORDS; word++) begin
@@ -151,7 +154,7 @@ module wtn_acc_regs
 
   function automatic logic is_config(input reg_e sel);
     return sel inside {REG_CFG_SESSION, REG_CFG_CAPTURE, REG_CFG_QCH, REG_CFG_QTIMEOUT,
-        REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_ATE_MASK};
+        REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_CFG_SHIFT, REG_ATE_MASK};
   endfunction
 
   // decode of both ports
@@ -291,6 +294,7 @@ module wtn_acc_regs
       REG_MISR_LO: return ctrl.misr_value[0+:DATA_W];
       REG_MISR_HI: return ctrl.misr_value[DATA_W+:DATA_W];
       REG_COMP_STATUS: return DATA_W'(ctrl.comp_status);
+      REG_CFG_SHIFT: return DATA_W'(cfg_shift);
       REG_ATE_MASK: return ate_mask[DATA_W*selected.word+:DATA_W];
       REG_DIAG_DATA: return diag.read_data;
       default: return '0;
@@ -355,6 +359,7 @@ module wtn_acc_regs
     if (rst) begin
       cfg_session <= CFG_SESSION_RESET;
       cfg_capture <= CFG_CAPTURE_RESET;
+      cfg_shift <= CFG_SHIFT_RESET;
       cfg_qch <= CFG_QCH_RESET;
       cfg_qtimeout <= CFG_QTIMEOUT_RESET;
       cfg_otp_base <= '0;
@@ -370,6 +375,7 @@ module wtn_acc_regs
         case (write_decode.sel)
           REG_CFG_SESSION: cfg_session <= session_value;
           REG_CFG_CAPTURE: cfg_capture <= cfg_capture_t'(write_data[$bits(cfg_capture_t)-1:0]);
+          REG_CFG_SHIFT: cfg_shift <= cfg_shift_t'(write_data[$bits(cfg_shift_t)-1:0]);
           REG_CFG_QCH: cfg_qch <= qch_value;
           REG_CFG_QTIMEOUT: cfg_qtimeout <= write_data[QTIMEOUT_W-1:0];
           REG_CFG_OTP_BASE: cfg_otp_base <= write_data[DATA_W-1:DATA_W-OTP_BASE_W];
@@ -389,6 +395,7 @@ module wtn_acc_regs
   assign ctrl.cfg = '{
           session: cfg_session,
           capture: cfg_capture,
+          shift: cfg_shift,
           qch: cfg_qch,
           qtimeout: cfg_qtimeout,
           otp_base: cfg_otp_base,

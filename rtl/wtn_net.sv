@@ -68,7 +68,7 @@ module wtn_net
       return addr == ADDR_DIAG || addr == ADDR_DIAG_ROW || (addr >= ADDR_DIAG_DATA
           && addr <= ADDR_DIAG_DATA + apb_addr_t'(WORD_BYTES * (DIAG_DATA_WORDS - 1)));
       default:
-      return addr == ADDR_CFG_CAPTURE || (addr >= ADDR_ATE_MASK
+      return addr == ADDR_CFG_CAPTURE || addr == ADDR_CFG_SHIFT || (addr >= ADDR_ATE_MASK
           && addr <= ADDR_ATE_MASK + apb_addr_t'(WORD_BYTES * (MASK_WORDS - 1)));
     endcase
   endfunction

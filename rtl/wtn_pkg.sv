@@ -77,6 +77,7 @@ package wtn_pkg;
   localparam apb_addr_t ADDR_MISR_LO = 12'h04C;
   localparam apb_addr_t ADDR_MISR_HI = 12'h050;
   localparam apb_addr_t ADDR_COMP_STATUS = 12'h054;
+  localparam apb_addr_t ADDR_CFG_SHIFT = 12'h058;
   localparam apb_addr_t ADDR_DIAG_DATA = 12'h060;
   localparam apb_addr_t ADDR_ATE_MASK = 12'h080;
   localparam int unsigned MASK_WORDS = NUM_CHAINS / 32;
@@ -177,6 +178,9 @@ package wtn_pkg;
     logic [NUM_GROUPS-1:0][PULSE_W:0] pulses;
   } cfg_capture_t;
 
+  // bit g set: group g shifts on the falling clk_sys edge in lbist sessions
+  typedef struct packed {logic [NUM_GROUPS-1:0] phase;} cfg_shift_t;
+
   typedef struct packed {
     logic wake_abort;
     logic [6:0] reserved_30_24;
@@ -195,6 +199,7 @@ package wtn_pkg;
   typedef struct packed {
     cfg_session_t session;
     cfg_capture_t capture;
+    cfg_shift_t shift;
     cfg_qch_t qch;
     logic [23:0] qtimeout;
     logic [29:0] otp_base;
@@ -218,6 +223,7 @@ package wtn_pkg;
       group_mask: '0,
       pulses: {4'd2, 4'd2, 4'd2, 4'd2}
   };
+  localparam cfg_shift_t CFG_SHIFT_RESET = '{phase: '0};
   localparam cfg_qch_t CFG_QCH_RESET = '{
       wake_abort: 1'b0,
       reserved_30_24: '0,

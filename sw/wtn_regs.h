@@ -24,6 +24,7 @@
 #define WTN_REG_MISR_LO 0x04Cu
 #define WTN_REG_MISR_HI 0x050u
 #define WTN_REG_COMP_STATUS 0x054u
+#define WTN_REG_CFG_SHIFT 0x058u
 #define WTN_REG_DIAG_DATA(n) (0x060u + 4u * (unsigned)(n))
 #define WTN_REG_ATE_MASK(n) (0x080u + 4u * (unsigned)(n))
 
@@ -68,6 +69,11 @@
 #define WTN_CFG_CAPTURE_LAUNCH_SHIFT 21u
 #define WTN_CFG_CAPTURE_LAUNCH_MASK 0x00200000u
 #define WTN_CFG_CAPTURE_RESET 0x00002222u
+
+/* CFG_SHIFT, bit g set: group g shifts on the falling clk_sys edge in LBIST sessions */
+#define WTN_CFG_SHIFT_PHASE_SHIFT 0u
+#define WTN_CFG_SHIFT_PHASE_MASK 0x0000000Fu
+#define WTN_CFG_SHIFT_RESET 0x00000000u
 
 /* CFG_QCH */
 #define WTN_CFG_QCH_RETRIES_SHIFT 0u

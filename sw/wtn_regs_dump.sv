@@ -139,6 +139,7 @@ module wtn_regs_dump;
 
   cfg_session_t session;
   cfg_capture_t capture;
+  cfg_shift_t shift;
   cfg_qch_t qch;
   cfg_otp_t otp;
   status_t status;
@@ -194,6 +195,7 @@ module wtn_regs_dump;
     entry("REG_MISR_LO", FIELD_W'(ADDR_MISR_LO));
     entry("REG_MISR_HI", FIELD_W'(ADDR_MISR_HI));
     entry("REG_COMP_STATUS", FIELD_W'(ADDR_COMP_STATUS));
+    entry("REG_CFG_SHIFT", FIELD_W'(ADDR_CFG_SHIFT));
     for (int word = 0; word < MASK_WORDS; word++) begin
       entry($sformatf("REG_DIAG_DATA%0d", word), FIELD_W'(ADDR_DIAG_DATA) + FIELD_W'(4 * word));
       entry($sformatf("REG_ATE_MASK%0d", word), FIELD_W'(ADDR_ATE_MASK) + FIELD_W'(4 * word));
@@ -235,6 +237,10 @@ module wtn_regs_dump;
     capture = '0;
     capture.launch = '1;
     field("CFG_CAPTURE_LAUNCH", FIELD_W'(capture));
+
+    shift = '0;
+    shift.phase = '1;
+    field("CFG_SHIFT_PHASE", FIELD_W'(shift));
 
     qch = '0;
     qch.retries = '1;
@@ -361,6 +367,7 @@ module wtn_regs_dump;
     reset_value("CFG_OTP_BASE", ADDR_CFG_OTP_BASE);
     reset_value("CFG_OTP", ADDR_CFG_OTP);
     reset_value("CFG_DIAG", ADDR_CFG_DIAG);
+    reset_value("CFG_SHIFT", ADDR_CFG_SHIFT);
     writable("CFG_SESSION", ADDR_CFG_SESSION);
     access (1'b0, ADDR_CFG_SESSION, '0, row_mask);
     if (row_mask != DATA_W'(ctrl.cfg.session)) $fatal(1, "CFG_SESSION differs from cfg.session");
@@ -370,6 +377,9 @@ module wtn_regs_dump;
     writable("CFG_OTP_BASE", ADDR_CFG_OTP_BASE);
     writable("CFG_OTP", ADDR_CFG_OTP);
     writable("CFG_DIAG", ADDR_CFG_DIAG);
+    writable("CFG_SHIFT", ADDR_CFG_SHIFT);
+    access (1'b0, ADDR_CFG_SHIFT, '0, row_mask);
+    if (row_mask != DATA_W'(ctrl.cfg.shift)) $fatal(1, "CFG_SHIFT differs from cfg.shift");
     writable("IRQ_EN", ADDR_IRQ_EN);
     writable("DIAG_ROW", ADDR_DIAG_ROW);
     access (1'b0, ADDR_DIAG_ROW, '0, row_mask);
