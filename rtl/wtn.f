@@ -15,6 +15,8 @@ wtn_sync_pulse.sv
 wtn_sync_handshake.sv
 wtn_rst_sync.sv
 wtn_clk_gate.sv
+wtn_clk_gate_fall.sv
+wtn_clk_or.sv
 wtn_clk_mux.sv
 wtn_ram_1p.sv
 wtn_crc32.sv

@@ -72,7 +72,15 @@ module wtn_occ
   logic [NUM_GROUPS-1:0] sys_enable;
   logic [NUM_GROUPS-1:0] gate_enable;
 
+  logic [NUM_GROUPS-1:0] shift_phase;
+  logic fall_shift;
+  logic [NUM_GROUPS-1:0] fall_next;
+  logic [NUM_GROUPS-1:0] fall_enable;
+  logic [NUM_GROUPS-1:0] rise_clk;
+  logic [NUM_GROUPS-1:0] fall_clk;
+
   assign capture = ctrl_if.cfg.capture;
+  assign shift_phase = ctrl_if.cfg.shift.phase;
 
   // tester half
   wtn_rst_sync #(
@@ -252,10 +260,32 @@ module wtn_occ
     end
   end
 
+  // falling-phase shift
+  // The request of cycle k is taken half a period into k and pulses at the falling edge of k+1,
+  // half a period before the rising gate would. It is never taken while the mux may leave
+  // clk_sys, because a falling gate that holds 1 while the mux output stays low holds dom_clk
+  // high, nor during a capture train.
+  assign fall_shift = sys_owned && !request_tst && !occ_if.func && !occ_if.stop && occ_if.shift &&
+      !occ_if.capture && !train_busy;
+
+  // neither gate takes an enable while the other holds one, so their pulses never merge and
+  // stay a whole period apart
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_fall_next
+    assign fall_next[g] = fall_shift && shift_phase[g] && !sys_enable[g];
+  end
+
+  always_ff @(negedge clk_sys) begin
+    if (rst) begin
+      fall_enable <= '0;
+    end else begin
+      fall_enable <= fall_next;
+    end
+  end
+
   // group enables
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_sys_next
-    assign sys_next[g] = rst ||
-        (sys_owned && (occ_if.func || (!occ_if.stop && (occ_if.shift || train_enable[g]))));
+    assign sys_next[g] = !fall_enable[g] && (rst || (sys_owned && (occ_if.func ||
+        (!occ_if.stop && ((occ_if.shift && !shift_phase[g]) || train_enable[g])))));
   end
 
   always_ff @(posedge clk_sys) begin
@@ -271,7 +301,19 @@ module wtn_occ
         .clk    (mux_clk),
         .en     (gate_enable[g]),
         .test_en(1'b0),
-        .gclk   (dom_clk[g])
+        .gclk   (rise_clk[g])
+    );
+
+    wtn_clk_gate_fall u_gate_fall (
+        .clk (mux_clk),
+        .en  (fall_enable[g]),
+        .gclk(fall_clk[g])
+    );
+
+    wtn_clk_or u_merge (
+        .clk_a  (rise_clk[g]),
+        .clk_b  (fall_clk[g]),
+        .clk_out(dom_clk[g])
     );
   end
 

@@ -19,10 +19,23 @@ set mux_gate_tst [get_pins {u_occ.u_mux.u_gate_b.u_cell/GCLK}]
 create_generated_clock -name clk_mux_sys -source [get_ports clk_sys] -divide_by 1 $mux_gate_sys
 create_generated_clock -name clk_mux_tst -source [get_ports clk_tst] -divide_by 1 $mux_gate_tst
 
+# falling-phase group gates
+# Each group ORs a gate on the mux output with a gate on its inverse. The second one pulses at the
+# falling clk_sys edge and carries its own clock, which replaces the mux clocks past its output,
+# so a falling-phase group times against it at the dom_clk port. The clock is derived from
+# clk_mux_sys alone, because ATE sessions refuse staggered shift.
+set fall_gate_cells [get_cells {u_occ.g_gate*.u_gate_fall.u_cell}]
+set fall_gates [get_pins -of_objects $fall_gate_cells -filter "name == GCLK"]
+if {[llength $fall_gates] != 4} {
+  error "constraint.sdc expects 4 falling-phase group gates, found [llength $fall_gates]"
+}
+create_generated_clock -name clk_mux_sys_fall -source $mux_gate_sys -master_clock clk_mux_sys \
+    -divide_by 1 -invert $fall_gates
+
 # The three sources come from separate oscillators or pins. Signals that cross between them go
 # through the wtn_sync family, or, inside wtn_occ, change only while the other clock is gated off.
 set_clock_groups -asynchronous \
-    -group [get_clocks {clk_sys clk_mux_sys}] \
+    -group [get_clocks {clk_sys clk_mux_sys clk_mux_sys_fall}] \
     -group [get_clocks {clk_tst clk_mux_tst}] \
     -group [get_clocks {tck}]
 
@@ -95,3 +108,35 @@ for {set group 0} {$group < 4} {incr group} {
   port_delays clk_mux_sys $sys_period $dom_inputs $dom_outputs $reference
   port_delays clk_mux_tst $tst_period $dom_inputs $dom_outputs $reference
 }
+
+# staggered shift
+# Chains 40g to 40g+39 belong to group g. When group g shifts on the falling edge, dom_si still
+# changes at the rising edge, half a period before the group samples it, and the domain's last
+# cells launch dom_so at the falling edge into a falling-edge sampler in wtn_misr, a whole period.
+# The port delays are those of the rising phase, against the falling-phase clock at the port,
+# except that dom_si leaves the domain its share of the half period only. With the share of a
+# whole period the half-period setup left no room for the hold delay that the same port needs
+# against the rising-phase clocks, which arrive at the dom_clk ports well after the scan-in
+# register's clock.
+# dom_se and the other control outputs keep the rising-phase delays only, because dom_se changes
+# two and a half cycles before a falling-phase group's first shift and half a period after its last.
+set chains_per_group 40
+for {set group 0} {$group < 4} {incr group} {
+  set si_names {}
+  set so_names {}
+  for {set chain [expr {$group * $chains_per_group}]} \
+      {$chain < ($group + 1) * $chains_per_group} {incr chain} {
+    lappend si_names "dom_si\[$chain\]"
+    lappend so_names "dom_so\[$chain\]"
+  }
+  set reference [list -reference_pin [get_ports "dom_clk\[$group\]"]]
+  port_delays clk_mux_sys_fall $sys_period [get_ports $so_names] {} $reference
+  port_delays clk_mux_sys_fall [expr {$sys_period / 2}] {} [get_ports $si_names] $reference
+}
+
+# A rising-phase unload is sampled on the rising edge only and a falling-phase unload on the
+# falling edge only, so the half-period paths between the two kinds are false.
+set_false_path -from [get_clocks clk_mux_sys] -through $dom_inputs \
+    -fall_to [get_clocks clk_sys]
+set_false_path -from [get_clocks clk_mux_sys_fall] -through $dom_inputs \
+    -rise_to [get_clocks clk_sys]

@@ -24,6 +24,7 @@ proofs=(
   wtn_fv_occ:train
   wtn_fv_occ:switch
   wtn_fv_occ:switch_tester_reset
+  wtn_fv_occ:phase
   wtn_fv_qch:prove
   wtn_fv_seq_abort:bmc
   wtn_fv_mask:

@@ -5,6 +5,7 @@ module wtn_fv_occ
     parameter int unsigned TST_HALF_MIN = 4,
     parameter int unsigned TST_HALF_MAX = 5,
     parameter bit TESTER_RESETS = 1'b0,
+    parameter bit PHASES = 1'b0,
     parameter int unsigned RESET_EDGES = 4
 ) (
     input logic         gclk,
@@ -18,7 +19,8 @@ module wtn_fv_occ
     input logic         stop,
     input logic         ate_sel_tst,
     input logic         tst_shift,
-    input cfg_capture_t capture_cfg
+    input cfg_capture_t capture_cfg,
+    input cfg_shift_t   shift_cfg
 );
 
   localparam int unsigned STEP_W = 4;
@@ -41,6 +43,11 @@ module wtn_fv_occ
   logic started;
   logic [NUM_GROUPS-1:0] dom_clk_last;
   logic [NUM_GROUPS-1:0][STEP_W-1:0] level_steps;
+  logic [NUM_GROUPS-1:0] rise_clk_last;
+  logic [NUM_GROUPS-1:0] fall_clk_last;
+  logic [NUM_GROUPS-1:0][STEP_W-1:0] rise_low_steps;
+  logic [NUM_GROUPS-1:0][STEP_W-1:0] fall_low_steps;
+  logic fall_loaded;
 
   logic rst_last;
   logic func_last;
@@ -50,6 +57,7 @@ module wtn_fv_occ
   logic sel_last;
   logic tst_shift_last;
   cfg_capture_t capture_cfg_last;
+  cfg_shift_t shift_cfg_last;
 
   assign occ_if.func = func;
   assign occ_if.shift = shift;
@@ -58,6 +66,7 @@ module wtn_fv_occ
   assign occ_if.ate_sel_tst = ate_sel_tst;
   assign occ_if.tst_shift = tst_shift;
   assign ctrl_if.cfg.capture = capture_cfg;
+  assign ctrl_if.cfg.shift = shift_cfg;
 
   wtn_occ u_dut (
       .clk_sys  (clk_sys),
@@ -75,6 +84,9 @@ module wtn_fv_occ
     tst_steps   = '0;
     reset_edges = '0;
     level_steps = '0;
+    rise_low_steps = '1;
+    fall_low_steps = '1;
+    fall_loaded = 1'b0;
   end
 
   always_ff @(posedge gclk) begin
@@ -119,6 +131,7 @@ module wtn_fv_occ
     sel_last <= ate_sel_tst;
     tst_shift_last <= tst_shift;
     capture_cfg_last <= capture_cfg;
+    shift_cfg_last <= shift_cfg;
   end
 
   // clk_sys inputs change just after a clk_sys edge, tester pulses just after a clk_tst edge,
@@ -137,6 +150,13 @@ module wtn_fv_occ
       assume (tst_shift == tst_shift_last);
     end
     assume (capture_cfg == capture_cfg_last);
+
+    // PHASE changes at any clk_sys edge, in any phase of a session
+    if (!PHASES) begin
+      assume (shift_cfg == '0);
+    end else if (!sys_rise) begin
+      assume (shift_cfg == shift_cfg_last);
+    end
     assume (capture_cfg.group_mask != '1);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       assume (capture_cfg.pulses[g] >= 1 && capture_cfg.pulses[g] <= MAX_PULSES);
@@ -168,6 +188,50 @@ module wtn_fv_occ
     always_comb begin
       if (started && dom_clk[g] != dom_clk_last[g]) begin
         a_level_length : assert (level_steps[g] >= STEP_W'(SYS_HALF));
+      end
+    end
+  end
+
+  // The latch of a falling gate powers up unknown and takes its first enable in the first high
+  // phase of the mux output after the power-up reset. Until then it may hold dom_clk high.
+  always_ff @(posedge gclk) begin
+    if (started && u_dut.mux_clk) fall_loaded <= 1'b1;
+  end
+
+  // steps since each gate output of a group was last high
+  always_ff @(posedge gclk) begin
+    rise_clk_last <= u_dut.rise_clk;
+    fall_clk_last <= u_dut.fall_clk;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (u_dut.rise_clk[g]) begin
+        rise_low_steps[g] <= '0;
+      end else if (rise_low_steps[g] != STEP_MAX) begin
+        rise_low_steps[g] <= rise_low_steps[g] + 1'b1;
+      end
+      if (u_dut.fall_clk[g]) begin
+        fall_low_steps[g] <= '0;
+      end else if (fall_low_steps[g] != STEP_MAX) begin
+        fall_low_steps[g] <= fall_low_steps[g] + 1'b1;
+      end
+    end
+  end
+
+  // The two gates never hold an enable at once, so they never open in one clk_sys period, and
+  // a pulse of one starts a whole period after a pulse of the other at the earliest.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_gates
+    always_comb begin
+      if (started && fall_loaded) begin
+        a_gates_apart :
+        assert (!(u_dut.g_gate[g].u_gate.enable_latched &&
+                  u_dut.g_gate[g].u_gate_fall.enable_latched));
+      end
+      if (started && fall_loaded && u_dut.fall_clk[g] && !fall_clk_last[g]) begin
+        a_fall_after_rise :
+        assert (!u_dut.rise_clk[g] && rise_low_steps[g] >= STEP_W'(2 * SYS_HALF));
+      end
+      if (started && fall_loaded && u_dut.rise_clk[g] && !rise_clk_last[g]) begin
+        a_rise_after_fall :
+        assert (!u_dut.fall_clk[g] && fall_low_steps[g] >= STEP_W'(2 * SYS_HALF));
       end
     end
   end

@@ -14,6 +14,29 @@ module wtn_clk_gate (
 
 endmodule
 
+module wtn_clk_gate_fall (
+    input  logic clk,
+    input  logic en,
+    output logic gclk
+);
+
+  logic unused;
+
+  assign unused = clk;
+  assign gclk   = en;
+
+endmodule
+
+module wtn_clk_or (
+    input  logic clk_a,
+    input  logic clk_b,
+    output logic clk_out
+);
+
+  assign clk_out = clk_a | clk_b;
+
+endmodule
+
 module wtn_clk_mux (
     input  logic clk_a,
     input  logic rst_a,

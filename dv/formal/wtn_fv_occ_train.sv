@@ -46,6 +46,10 @@ module wtn_fv_occ_train
   assign occ_if.tst_shift = 1'b0;
   assign ctrl_if.cfg.capture = capture_cfg;
 
+  // The single clock of this proof runs the falling-edge enables on the rising edge, which is not
+  // their timing, so every group shifts on the rising edge here. wtn_fv_occ:phase covers PHASE.
+  assign ctrl_if.cfg.shift = '0;
+
   wtn_occ u_dut (
       .clk_sys  (clk_sys),
       .rst      (rst),

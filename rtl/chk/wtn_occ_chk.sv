@@ -27,7 +27,11 @@ module wtn_occ_chk
     input logic                          mux_gate_a,
     input logic                          mux_gate_b,
     input logic                          request_tst,
-    input logic                          rst_tst_sys
+    input logic                          rst_tst_sys,
+    input logic         [NUM_GROUPS-1:0] shift_phase,
+    input logic         [NUM_GROUPS-1:0] fall_enable,
+    input logic         [NUM_GROUPS-1:0] rise_latched,
+    input logic         [NUM_GROUPS-1:0] fall_latched
 );
 
   localparam int unsigned RETURN_CYCLES = 48;
@@ -124,9 +128,10 @@ module wtn_occ_chk
   a_func_runs :
   assert property (@(posedge clk_sys) disable iff (rst) sys_owned && func |=> sys_enable == '1);
 
+  // a falling-phase group takes its shift on the falling gate instead
   a_shift_pulses :
   assert property (@(posedge clk_sys) disable iff (rst)
-      sys_owned && shift && !stop |=> sys_enable == '1);
+      sys_owned && shift && !stop |=> (sys_enable | $past(shift_phase)) == '1);
 
   a_stop_quiet :
   assert property (@(posedge clk_sys) disable iff (rst)
@@ -147,6 +152,54 @@ module wtn_occ_chk
   a_masked_quiet :
   assert property (@(posedge clk_sys) disable iff (rst)
       cfg_held && !func && !shift |=> (sys_enable & capture_cfg_last.group_mask) == '0);
+
+  // falling-phase shift
+  // fall_enable sampled at an edge was taken half a period after the one before, from the
+  // requests sampled here
+  a_fall_shift_pulses :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      sys_owned && !request_tst && shift && !stop && !func && !capture && !train_busy
+      |-> (fall_enable | sys_enable | ~shift_phase) == '1);
+
+  a_fall_only_in_shift :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      fall_enable != '0 |-> sys_owned && shift && !stop && !func && !capture);
+
+  a_fall_only_phase :
+  assert property (@(posedge clk_sys) disable iff (rst) (fall_enable & ~shift_phase) == '0);
+
+  a_fall_stop_quiet :
+  assert property (@(posedge clk_sys) disable iff (rst) stop || func |-> fall_enable == '0);
+
+  a_fall_tester_quiet :
+  assert property (@(posedge clk_sys) disable iff (rst) !open_sys |-> fall_enable == '0);
+
+  a_capture_rising :
+  assert property (@(posedge clk_sys) disable iff (rst) train_busy |-> fall_enable == '0);
+
+  // the two gates of a group never hold an enable in the same half period, at either edge
+  a_enables_exclusive_rise :
+  assert property (@(posedge clk_sys) disable iff (rst) (sys_enable & fall_enable) == '0);
+
+  a_enables_exclusive_fall :
+  assert property (@(negedge clk_sys) disable iff (rst) (sys_enable & fall_enable) == '0);
+
+  a_latches_exclusive_rise :
+  assert property (@(posedge clk_sys) disable iff (rst) (rise_latched & fall_latched) == '0);
+
+  a_latches_exclusive_fall :
+  assert property (@(negedge clk_sys) disable iff (rst) (rise_latched & fall_latched) == '0);
+
+  // A rising pulse at edge e comes from sys_enable sampled at e, and the falling pulse half a
+  // period after e from fall_enable sampled at e. Neither is followed by one of the other gate
+  // within a period.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_spacing
+    a_rise_then_quiet :
+    assert property (@(posedge clk_sys) disable iff (rst) pulse[g] |-> !fall_enable[g]);
+
+    a_fall_then_quiet :
+    assert property (@(posedge clk_sys) disable iff (rst) fall_enable[g] |=> !pulse[g]);
+  end
 
   a_stop_ends_train :
   assert property (@(posedge clk_sys) disable iff (rst) stop |=> !train_busy);
@@ -240,5 +293,19 @@ bind wtn_occ wtn_occ_chk u_occ_chk (
     .mux_gate_a  (u_mux.u_gate_a.enable_latched),
     .mux_gate_b  (u_mux.u_gate_b.enable_latched),
     .request_tst (request_tst),
-    .rst_tst_sys (rst_tst_sys)
+    .rst_tst_sys (rst_tst_sys),
+    .shift_phase (shift_phase),
+    .fall_enable (fall_enable),
+    .rise_latched({
+      g_gate[3].u_gate.enable_latched,
+      g_gate[2].u_gate.enable_latched,
+      g_gate[1].u_gate.enable_latched,
+      g_gate[0].u_gate.enable_latched
+    }),
+    .fall_latched({
+      g_gate[3].u_gate_fall.enable_latched,
+      g_gate[2].u_gate_fall.enable_latched,
+      g_gate[1].u_gate_fall.enable_latched,
+      g_gate[0].u_gate_fall.enable_latched
+    })
 );

@@ -9,6 +9,7 @@ module wtn_occ_inv_chk
     input logic                          stop,
     input logic                          on_sys,
     input cfg_capture_t                  capture_cfg,
+    input logic         [NUM_GROUPS-1:0] shift_phase,
     input logic         [NUM_GROUPS-1:0] dom_clk
 );
 
@@ -25,6 +26,8 @@ module wtn_occ_inv_chk
   realtime sys_half = 0;
   // verilator lint_on PROCASSINIT
   logic [NUM_GROUPS-1:0] pulse;
+  logic [NUM_GROUPS-1:0] pulse_fall;
+  logic [NUM_GROUPS-1:0] fall_allowed;
 
   // inputs as the last clk_sys edge sampled them
   logic rst_sampled;
@@ -57,6 +60,27 @@ module wtn_occ_inv_chk
     end
 
     assign pulse[g] = rises != rises_seen;
+
+    // the same count for the pulses that rise at a falling clk_sys edge
+    logic [RISE_W-1:0] fall_rises;
+    logic [RISE_W-1:0] fall_rises_seen;
+
+    always_ff @(posedge dom_clk[g]) begin
+      if (!clk_sys && on_sys) fall_rises <= fall_rises + 1'b1;
+    end
+
+    always_ff @(negedge clk_sys) begin
+      fall_rises_seen <= fall_rises;
+    end
+
+    assign pulse_fall[g] = fall_rises != fall_rises_seen;
+  end
+
+  // A falling-phase shift pulse rises half a period after the edge that sampled its request, so
+  // the requests of the last clk_sys edge say whether it may come.
+  always_ff @(posedge clk_sys) begin
+    fall_allowed <= shift_phase &
+        {NUM_GROUPS{!rst && on_sys && shift && !stop && !func && !capture}};
   end
 
   // reference schedule from CFG_CAPTURE, one pulse per unmasked group in launch-on-shift
@@ -119,6 +143,13 @@ module wtn_occ_inv_chk
       on_sys_sampled |-> (pulse[g] == expected[g] || (other_sampled && !train_active)));
   end
 
+  // capture trains pulse on rising edges only
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_capture_rising
+    a_capture_rising :
+    assert property (@(negedge clk_sys) disable iff (rst_sampled || !reset_seen)
+      train_active |-> !pulse_fall[g]);
+  end
+
   // level lengths against the measured clk_sys half period
   always @(posedge clk_sys) begin
     if (sys_rise_time > 0) sys_half <= ($realtime - sys_rise_time) / 2;
@@ -139,6 +170,31 @@ module wtn_occ_inv_chk
 
     a_low_length :
     assert property (@(posedge dom_clk[g]) sys_half == 0 || $realtime - change_time >= sys_half);
+
+    // a pulse that rises at a falling clk_sys edge, and one whole period low between pulses of
+    // the two kinds
+    // verilator lint_off PROCASSINIT
+    logic last_fall_kind = 1'b0;
+    // verilator lint_on PROCASSINIT
+    logic fall_kind;
+
+    // tester pulses rise at any clk_sys level, but never while on_sys is set
+    assign fall_kind = !clk_sys && on_sys;
+
+    always @(posedge dom_clk[g]) begin
+      if (reset_seen && fall_kind) begin
+        a_fall_pulse_allowed :
+        assert (fall_allowed[g])
+        else $error("group %0d pulses at a falling clk_sys edge outside a falling-phase shift", g);
+      end
+      if (reset_seen && sys_half != 0 && fall_kind != last_fall_kind) begin
+        a_kind_gap :
+        assert ($realtime - change_time >= 2 * sys_half)
+        else $error("group %0d low for %0t between a rising-phase and a falling-phase pulse", g,
+                    $realtime - change_time);
+      end
+      last_fall_kind <= fall_kind;
+    end
   end
 
 endmodule
@@ -152,5 +208,6 @@ bind wtn_occ wtn_occ_inv_chk u_occ_inv_chk (
     .stop(occ_if.stop),
     .on_sys(occ_if.on_sys),
     .capture_cfg(ctrl_if.cfg.capture),
+    .shift_phase(ctrl_if.cfg.shift.phase),
     .dom_clk(dom_clk)
 );

@@ -84,6 +84,14 @@ module occ_tb;
     return int'(offset / SYS_PERIOD);
   endfunction
 
+  // a pulse that rises at a falling clk_sys edge belongs to the rising edge that ends it
+  function automatic int fall_edge_of(input realtime t);
+    longint offset;
+    offset = longint'(t) - SYS_PERIOD;
+    if (offset < 0 || offset % SYS_PERIOD != 0) return -1;
+    return int'(offset / SYS_PERIOD) + 1;
+  endfunction
+
   int unsigned errors;
   string test_name;
   int unsigned edge_count;
@@ -93,10 +101,19 @@ module occ_tb;
     if (errors < 40) $display("[%0d] error: %s", edge_count, text);
   endtask
 
-  // reference schedule: expected[g][n] = group g pulses at edge n
+  // reference schedule: expected[g][n] = group g pulses at edge n, expected_fall[g][n] = group g
+  // pulses at the falling edge half a period before edge n
   localparam int unsigned RING = 64;
   bit expected[NUM_GROUPS][RING];
   bit observed[NUM_GROUPS][RING];
+  bit expected_fall[NUM_GROUPS][RING];
+  bit observed_fall[NUM_GROUPS][RING];
+  int unsigned compared_fall_pulses[NUM_GROUPS];
+  int unsigned falling_pulses[NUM_GROUPS];
+  int unsigned dropped_fall;
+  int unsigned dropped_rise;
+  int unsigned blocked_fall;
+  int train_busy_until;
   bit compare_enable;
   bit verbose;
   bit running_only;
@@ -111,25 +128,37 @@ module occ_tb;
   // clk_sys pulses per edge, kept for the launch-on-shift tests
   bit log_pulses;
   bit [NUM_GROUPS-1:0] pulse_log[int];
+  bit [NUM_GROUPS-1:0] fall_log[int];
 
   always @(posedge clk_sys) begin
     int n;
     cfg_capture_t capture;
+    bit [NUM_GROUPS-1:0] phase;
     n = edge_of($realtime);
     edge_count = n;
     capture = ctrl_if.cfg.capture;
+    phase = ctrl_if.cfg.shift.phase;
     if (rst) begin
+      train_busy_until = n;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        for (int e = n + 1; e < n + RING / 2; e++) expected[g][e%RING] = 0;
+        for (int e = n + 1; e < n + RING / 2; e++) begin
+          expected[g][e%RING] = 0;
+          expected_fall[g][e%RING] = 0;
+        end
         expected[g][(n+1)%RING] = 1;
       end
     end else begin
+      if (occ_if.stop) train_busy_until = n;
       if (occ_if.stop) begin
         for (int g = 0; g < NUM_GROUPS; g++)
-        for (int e = n + 1; e < n + RING / 2; e++) expected[g][e%RING] = 0;
+        for (int e = n + 1; e < n + RING / 2; e++) begin
+          expected[g][e%RING] = 0;
+          expected_fall[g][e%RING] = 0;
+        end
       end
-      if ((occ_if.func || occ_if.shift) && !occ_if.stop)
-        for (int g = 0; g < NUM_GROUPS; g++) expected[g][(n+1)%RING] = 1;
+      if (!occ_if.stop)
+        for (int g = 0; g < NUM_GROUPS; g++)
+        if (occ_if.func || (occ_if.shift && !phase[g])) expected[g][(n+1)%RING] = 1;
       if (occ_if.capture && !occ_if.stop) begin
         trains++;
         train_busy_seen = 0;
@@ -145,10 +174,29 @@ module occ_tb;
           end
           last_train_edge = n + train_length(capture);
         end
+        train_busy_until = last_train_edge;
       end
       if (occ_if.train_busy && !train_busy_seen) begin
         train_busy_seen = 1;
         trains_busy_seen++;
+      end
+
+      // A falling-phase shift ends at edge n+1, and none is taken while a capture train runs. Of
+      // two pulses of a group that would merge, the later one is dropped: a falling pulse after a
+      // rising pulse at edge n, or a rising pulse at n+1 after this falling one.
+      if (occ_if.shift && !occ_if.stop && !occ_if.func && n <= train_busy_until && phase != '0)
+        blocked_fall++;
+      if (occ_if.shift && !occ_if.stop && !occ_if.func && n > train_busy_until) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (!phase[g]) continue;
+          if (expected[g][n%RING]) begin
+            dropped_fall++;
+          end else begin
+            expected_fall[g][(n+1)%RING] = 1;
+            if (expected[g][(n+1)%RING]) dropped_rise++;
+            expected[g][(n+1)%RING] = 0;
+          end
+        end
       end
     end
   end
@@ -180,8 +228,13 @@ module occ_tb;
       );
     if (log_pulses) begin
       bit [NUM_GROUPS-1:0] groups;
-      for (int g = 0; g < NUM_GROUPS; g++) groups[g] = observed[g][n%RING];
+      bit [NUM_GROUPS-1:0] fall_groups;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        groups[g] = observed[g][n%RING];
+        fall_groups[g] = observed_fall[g][n%RING];
+      end
       pulse_log[n] = groups;
+      fall_log[n]  = fall_groups;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       bit want;
@@ -193,46 +246,78 @@ module occ_tb;
       if (compare_enable && seen) compared_pulses[g]++;
       expected[g][n%RING] = 0;
       observed[g][n%RING] = 0;
+      want = expected_fall[g][n%RING];
+      seen = observed_fall[g][n%RING];
+      if (compare_enable && want != seen)
+        error($sformatf(
+              "group %0d falling edge before edge %0d: pulse %0b, expected %0b", g, n, seen, want));
+      if (compare_enable && seen) compared_fall_pulses[g]++;
+      expected_fall[g][n%RING] = 0;
+      observed_fall[g][n%RING] = 0;
     end
   end
 
   // pulse source and phase widths
+  // The low phase before a pulse is at least the clk_sys low phase between two pulses of the
+  // rising edge or the tester, the clk_sys high phase between two falling-edge pulses, and a
+  // whole period between pulses of the two kinds.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_monitor
     realtime rise;
     realtime fall;
     bit source_tester;
+    bit source_falling;
+    bit last_falling;
 
     initial begin
       rise = -1;
       fall = -1;
+      last_falling = 0;
     end
 
     always @(posedge dom_clk[g]) begin
       int n;
+      int n_fall;
+      realtime low_min;
       n = edge_of($realtime);
-      if (fall >= 0 && $realtime - fall < SYS_LOW)
-        error($sformatf("group %0d low phase of %0t ps", g, $realtime - fall));
+      n_fall = fall_edge_of($realtime);
       rise = $realtime;
+      source_tester = 0;
+      source_falling = 0;
       if (n >= 0 && clk_sys) begin
         observed[g][n%RING] = 1;
         system_pulses[g]++;
-        source_tester = 0;
+      end else if (n_fall >= 0 && !clk_sys) begin
+        observed_fall[g][n_fall%RING] = 1;
+        falling_pulses[g]++;
+        source_falling = 1;
       end else if (clk_tst && last_tester_rise == $realtime) begin
         tester_pulses[g]++;
         tester_seen[g][tester_rises%RING] = 1;
         source_tester = 1;
       end else begin
         error($sformatf("group %0d rises at %0t, on no clock edge", g, $realtime));
-        source_tester = 0;
       end
+      if (source_falling != last_falling) low_min = SYS_PERIOD;
+      else if (source_falling) low_min = SYS_HIGH;
+      else low_min = SYS_LOW;
+      if (fall >= 0 && $realtime - fall < low_min)
+        error($sformatf(
+              "group %0d low phase of %0t ps before a %s pulse",
+              g,
+              $realtime - fall,
+              source_falling ? "falling-edge" : "rising-edge"
+              ));
+      last_falling = source_falling;
     end
 
     always @(negedge dom_clk[g]) begin
       realtime width;
       width = $realtime - rise;
       fall  = $realtime;
-      if (!source_tester && width != SYS_HIGH)
+      if (!source_tester && !source_falling && width != SYS_HIGH)
         error($sformatf("group %0d system pulse of %0t ps", g, width));
+      if (source_falling && width != SYS_LOW)
+        error($sformatf("group %0d falling-edge pulse of %0t ps", g, width));
       if (source_tester && width != tester_half)
         error($sformatf("group %0d tester pulse of %0t ps", g, width));
     end
@@ -1498,6 +1583,349 @@ module occ_tb;
     report_los(20);
   endtask
 
+
+  // staggered shift
+  typedef struct packed {
+    bit shift;
+    bit capture;
+  } request_t;
+
+  localparam request_t IDLE = '{shift: 0, capture: 0};
+  localparam request_t SHIFT = '{shift: 1, capture: 0};
+  localparam request_t CAPTURE = '{shift: 0, capture: 1};
+  localparam bit [NUM_GROUPS-1:0] PHASES[5] = '{4'h0, 4'h5, 4'hA, 4'h3, 4'hF};
+
+  int unsigned phase_rounds;
+
+  task automatic configure_phase(input bit [NUM_GROUPS-1:0] phase);
+    ctrl_if.cfg.shift.phase = phase;
+  endtask
+
+  // Requests as the sequencer gives them, one per cycle, and a request of cycle k pulses at edge
+  // k+2. From the last functional request three quiet cycles lead to the first shift. After a
+  // window whose last shift is at edge a, train cycle t is at a+3+t and the next shift at a+T+5.
+  function automatic void plan_slice(ref request_t plan[$], input int unsigned windows,
+                                     input int unsigned chain_len, input int unsigned train);
+    plan.delete();
+    repeat (3) plan.push_back(IDLE);
+    for (int w = 0; w < windows; w++) begin
+      repeat (chain_len) plan.push_back(SHIFT);
+      repeat (2) plan.push_back(IDLE);
+      plan.push_back(CAPTURE);
+      repeat (train + 1) plan.push_back(IDLE);
+    end
+    repeat (chain_len) plan.push_back(SHIFT);
+    repeat (3) plan.push_back(IDLE);
+  endfunction
+
+  task automatic run_plan(const ref request_t plan[$], input int stop_at = -1);
+    foreach (plan[i]) begin
+      if (i == stop_at) break;
+      occ_if.shift   = plan[i].shift;
+      occ_if.capture = plan[i].capture;
+      tick();
+    end
+    occ_if.shift   = 0;
+    occ_if.capture = 0;
+  endtask
+
+  // the exit as the sequencer starts it: stop for two cycles, then the functional clock
+  task automatic exit_session(input int unsigned func_cycles);
+    occ_if.shift   = 0;
+    occ_if.capture = 0;
+    occ_if.stop    = 1;
+    repeat (2) tick();
+    occ_if.stop = 0;
+    occ_if.func = 1;
+    repeat (func_cycles) tick();
+    occ_if.func = 0;
+  endtask
+
+  task automatic functional_gap();
+    occ_if.func = 1;
+    repeat ($urandom_range(2, 6)) tick();
+    occ_if.func = 0;
+  endtask
+
+  task automatic clear_logs();
+    log_pulses = 0;
+    pulse_log.delete();
+    fall_log.delete();
+  endtask
+
+  // every logged edge from first to last: the groups of rise pulse at the edge, the groups of fall
+  // pulse half a period before it
+  task automatic expect_kinds(input int first, input int last, input bit [NUM_GROUPS-1:0] rise,
+                              input bit [NUM_GROUPS-1:0] fall, input string what);
+    for (int e = first; e <= last; e++) begin
+      if (!pulse_log.exists(e)) begin
+        error($sformatf("%s: edge %0d was not observed", what, e));
+      end else if (pulse_log[e] != rise || fall_log[e] != fall) begin
+        error($sformatf(
+              "%s: edge %0d rising %4b falling %4b, expected %4b and %4b",
+              what,
+              e,
+              pulse_log[e],
+              fall_log[e],
+              rise,
+              fall
+              ));
+      end
+    end
+  endtask
+
+  function automatic cfg_capture_t loc_capture();
+    cfg_capture_t capture;
+    capture = random_capture();
+    capture.launch = 0;
+    return capture;
+  endfunction
+
+  // slices with every PHASE of the test list, shift pulses on the edge kind of each group
+  task automatic test_phase_windows();
+    for (int n = 0; n < 40; n++) begin
+      request_t plan[$];
+      bit [NUM_GROUPS-1:0] phase;
+      int unsigned chain_len;
+      int unsigned windows;
+      int start;
+      int a;
+      phase = PHASES[n%5];
+      configure_phase(phase);
+      configure(loc_capture());
+      chain_len = n < 5 ? 1 : $urandom_range(2, 12);
+      windows = $urandom_range(1, 3);
+      plan_slice(plan, windows, chain_len, train_length(ctrl_if.cfg.capture));
+      log_pulses = 1;
+      start = edge_count;
+      run_plan(plan);
+      functional_gap();
+      repeat (3) tick();
+
+      // window 0 from start+5 to a, nothing in the next two edges
+      a = start + 4 + int'(chain_len);
+      expect_kinds(start + 5, a, ~phase, phase, $sformatf("PHASE %1h window 0", phase));
+      expect_kinds(a + 1, a + 2, '0, '0, $sformatf("PHASE %1h after window 0", phase));
+      clear_logs();
+      phase_rounds++;
+    end
+    for (int g = 0; g < NUM_GROUPS; g++)
+    if (falling_pulses[g] == 0) error($sformatf("group %0d never pulsed on a falling edge", g));
+  endtask
+
+  // launch-on-capture trains after falling-phase shift, every capture shape
+  task automatic test_phase_capture();
+    for (int n = 0; n < 120; n++) begin
+      request_t plan[$];
+      bit [NUM_GROUPS-1:0] phase;
+      cfg_capture_t capture;
+      int unsigned chain_len;
+      int unsigned train;
+      int start;
+      int a;
+      phase = n < 60 ? 4'h5 : 4'($urandom_range(1, 15));
+      capture = loc_capture();
+      if (n % 3 == 0) capture.group_mask = ~phase & 4'($urandom_range(15));
+      if (capture.group_mask == 4'hF) capture.group_mask = 4'h0;
+      configure_phase(phase);
+      configure(capture);
+      train = train_length(capture);
+      chain_len = $urandom_range(1, 8);
+      plan_slice(plan, $urandom_range(1, 3), chain_len, train);
+      log_pulses = 1;
+      start = edge_count;
+      run_plan(plan);
+      functional_gap();
+      repeat (3) tick();
+
+      // the first train: rising pulses only, as the schedule of CFG_CAPTURE gives them
+      a = start + 4 + int'(chain_len);
+      expect_kinds(start + 5, a, ~phase, phase, $sformatf("PHASE %1h window 0", phase));
+      expect_kinds(a + 1, a + 2, '0, '0, $sformatf("PHASE %1h before the train", phase));
+      for (int t = 0; t < int'(train); t++) begin
+        bit [NUM_GROUPS-1:0] groups;
+        for (int g = 0; g < NUM_GROUPS; g++) groups[g] = train_pulse(capture, g, t);
+        expect_kinds(a + 3 + t, a + 3 + t, groups, '0,
+                     $sformatf("PHASE %1h train cycle %0d", phase, t));
+      end
+      expect_kinds(a + 3 + int'(train), a + int'(train) + 4, '0, '0,
+                   $sformatf("PHASE %1h after the train", phase));
+      expect_kinds(a + int'(train) + 5, a + int'(train) + 4 + int'(chain_len), ~phase, phase,
+                   $sformatf("PHASE %1h window 1", phase));
+      clear_logs();
+      phase_rounds++;
+    end
+  endtask
+
+  // An exit or abort with x0 at every edge of a slice part with PHASE = 0x5: the plan stops at
+  // index i, so the stop strobe is sampled first at x0 = start + i + 1.
+  task automatic test_phase_stop();
+    for (int round = 0; round < 6; round++) begin
+      request_t plan[$];
+      bit [NUM_GROUPS-1:0] phase;
+      int unsigned chain_len;
+      phase = 4'h5;
+      configure_phase(phase);
+      configure(loc_capture());
+      chain_len = round < 2 ? round + 1 : $urandom_range(3, 6);
+      plan_slice(plan, 2, chain_len, train_length(ctrl_if.cfg.capture));
+      for (int i = 3; i < plan.size(); i++) begin
+        int start;
+        int x0;
+        bit due;
+        due = plan[i-1].shift;
+        log_pulses = 1;
+        start = edge_count;
+        run_plan(plan, i);
+        exit_session(8);
+        repeat (2) tick();
+        x0 = start + i + 1;
+
+        // a shift due at x0 still pulses, on the falling edge before it for groups 0 and 2
+        if (due) expect_kinds(x0, x0, ~phase, phase, $sformatf("x0 at plan step %0d", i));
+        expect_kinds(x0 + 1, x0 + 2, '0, '0, $sformatf("after x0 at plan step %0d", i));
+        expect_kinds(x0 + 3, x0 + 10, '1, '0, $sformatf("exit clocks at plan step %0d", i));
+        clear_logs();
+        repeat (3) tick();
+        phase_rounds++;
+      end
+    end
+  endtask
+
+  // a system reset of one to four cycles at every edge of the same slice parts, the request of
+  // the first reset cycle still given; r is the first edge that samples rst
+  task automatic test_phase_reset();
+    for (int round = 0; round < 6; round++) begin
+      request_t plan[$];
+      bit [NUM_GROUPS-1:0] phase;
+      int unsigned chain_len;
+      phase = round % 2 ? 4'h5 : 4'($urandom_range(1, 15));
+      configure_phase(phase);
+      configure(loc_capture());
+      chain_len = round < 2 ? round + 1 : $urandom_range(3, 6);
+      plan_slice(plan, 2, chain_len, train_length(ctrl_if.cfg.capture));
+      for (int i = 3; i < plan.size(); i++) begin
+        int start;
+        int r;
+        int last_fall;
+        int unsigned hold;
+        hold = $urandom_range(1, 4);
+        log_pulses = 1;
+        start = edge_count;
+        run_plan(plan, i);
+        occ_if.shift = plan[i].shift;
+        occ_if.capture = plan[i].capture;
+        rst = 1;
+        tick();
+        idle_inputs();
+        repeat (hold - 1) tick();
+        rst = 0;
+        occ_if.func = 1;
+        repeat (8) tick();
+        occ_if.func = 0;
+        repeat (2) tick();
+        r = start + i + 1;
+
+        // no falling-edge pulse ends after r, and every group runs on rising edges from r+1
+        last_fall = -1;
+        for (int e = start; e <= r + int'(hold) + 8; e++)
+        if (fall_log.exists(e) && fall_log[e] != '0) last_fall = e;
+        if (last_fall > r)
+          error($sformatf("falling-edge pulse ends at edge %0d after a reset sampled at %0d",
+                          last_fall, r));
+        if (last_fall >= 0)
+          note("system reset at r, edges from the last falling-edge pulse to r", r - last_fall);
+        expect_kinds(r + 1, r + int'(hold) + 8, '1, '0, $sformatf("reset at plan step %0d", i));
+        clear_logs();
+        repeat (3) tick();
+        phase_rounds++;
+      end
+    end
+  endtask
+
+  // PHASE written while idle between slices, one to four quiet cycles after the last request
+  // and three after a functional clock
+  task automatic test_phase_change();
+    int starts[$];
+    int lengths[$];
+    bit [NUM_GROUPS-1:0] phases[$];
+    log_pulses = 1;
+    for (int n = 0; n < 80; n++) begin
+      request_t plan[$];
+      bit [NUM_GROUPS-1:0] phase;
+      int unsigned chain_len;
+      phase = 4'($urandom_range(15));
+      configure_phase(phase);
+      if (n % 4 == 0) configure(loc_capture());
+      chain_len = $urandom_range(1, 6);
+      plan_slice(plan, $urandom_range(0, 2), chain_len, train_length(ctrl_if.cfg.capture));
+      repeat (3) begin
+        void'(plan.pop_front());
+        void'(plan.pop_back());
+      end
+      repeat ($urandom_range(1, 4)) plan.push_back(IDLE);
+      starts.push_back(edge_count);
+      lengths.push_back(chain_len);
+      phases.push_back(phase);
+      run_plan(plan);
+      if (n % 5 == 4) begin
+        functional_gap();
+        repeat (3) tick();
+      end
+      phase_rounds++;
+    end
+    repeat (3) tick();
+    foreach (starts[n])
+    expect_kinds(starts[n] + 2, starts[n] + 1 + lengths[n], ~phases[n], phases[n],
+                 $sformatf("round %0d, PHASE %1h, first window", n, phases[n]));
+    clear_logs();
+    if (dropped_fall != 0 || dropped_rise != 0)
+      error($sformatf("%0d falling and %0d rising pulses dropped", dropped_fall, dropped_rise));
+  endtask
+
+  // Requests and PHASE drawn every cycle, a shift also right after the functional clock or a
+  // rising-phase shift, and PHASE changed inside shift bursts. Only the sequencer's rules for
+  // capture strobes are kept. The pulses follow the model, and the monitors check every level.
+  task automatic test_phase_interlock();
+    int unsigned quiet;
+    quiet = 0;
+    for (int n = 0; n < 6000; n++) begin
+      if (quiet == 0 && $urandom_range(7) == 0) configure_phase(4'($urandom_range(15)));
+      occ_if.capture = 0;
+      if (quiet > 0) begin
+        // with every group on the falling edge a shift strobe during the train pulses nothing
+        quiet--;
+        occ_if.shift = ctrl_if.cfg.shift.phase == 4'hF && $urandom_range(1);
+        occ_if.func  = 0;
+        occ_if.stop  = $urandom_range(15) == 0;
+      end else if (!occ_if.train_busy && $urandom_range(23) == 0) begin
+        occ_if.shift = 0;
+        occ_if.func = 0;
+        occ_if.stop = 0;
+        occ_if.capture = 1;
+        quiet = train_length(ctrl_if.cfg.capture) + 2;
+      end else begin
+        occ_if.shift = $urandom_range(2) != 0;
+        occ_if.stop  = $urandom_range(15) == 0;
+        occ_if.func  = !occ_if.stop && $urandom_range(5) == 0;
+      end
+      if ($urandom_range(299) == 0) begin
+        occ_if.capture = 0;
+        reset_unit($urandom_range(1, 3));
+        quiet = 0;
+      end
+      if (!occ_if.capture && !occ_if.train_busy && quiet == 0 && $urandom_range(49) == 0)
+        configure(loc_capture());
+      tick();
+    end
+    idle_inputs();
+    $display("dropped pulses: %0d falling, %0d rising, falling shifts in a train %0d", dropped_fall,
+             dropped_rise, blocked_fall);
+    if (dropped_fall == 0) error("the interlock never dropped a falling-edge pulse");
+    if (blocked_fall == 0) error("no falling-phase shift strobe during a capture train");
+    if (dropped_rise != 0) error("a rising-edge pulse was dropped");
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
@@ -1517,6 +1945,11 @@ module occ_tb;
     los_windows = 0;
     los_edges_checked = 0;
     los_capture_pulses = 0;
+    phase_rounds = 0;
+    dropped_fall = 0;
+    dropped_rise = 0;
+    blocked_fall = 0;
+    train_busy_until = -1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1563,6 +1996,12 @@ module occ_tb;
       "los_stop": test_los_stop();
       "los_back_to_back": test_los_back_to_back();
       "los_alternate": test_los_alternate();
+      "phase_windows": test_phase_windows();
+      "phase_capture": test_phase_capture();
+      "phase_stop": test_phase_stop();
+      "phase_reset": test_phase_reset();
+      "phase_change": test_phase_change();
+      "phase_interlock": test_phase_interlock();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1574,6 +2013,17 @@ module occ_tb;
              compared_pulses[1], compared_pulses[2], compared_pulses[3], trains);
     if (compared_pulses[0] + compared_pulses[1] + compared_pulses[2] + compared_pulses[3] == 0)
       error("no pulse compared");
+    if (compared_fall_pulses.sum() > 0)
+      $display(
+          "falling-edge pulses compared per group: %0d %0d %0d %0d, rounds %0d",
+          compared_fall_pulses[0],
+          compared_fall_pulses[1],
+          compared_fall_pulses[2],
+          compared_fall_pulses[3],
+          phase_rounds
+      );
+    if (test_name.substr(0, 5) == "phase_" && test_name != "phase_interlock" && phase_rounds == 0)
+      error("no staggered-shift round run");
     if (mux_gap_min >= 0)
       $display("smallest gap between the two clocks in the mux: %0t ps", mux_gap_min);
     if (mux_gap_min >= 0 && mux_gap_min < 2 * SYS_PERIOD)
