@@ -7,11 +7,16 @@ module wtn_misr
     input logic [NUM_CHAINS-1:0] dom_so,
     wtn_misr_if.misr misr_if,
     wtn_mask_if.misr mask_if,
-    wtn_ctrl_if.misr ctrl_if
+    wtn_ctrl_if.misr ctrl_if,
+    wtn_ctrl_if.cfg_rd cfg_if
 );
 
   localparam int unsigned FANOUT = $size(SPACE_COMPACTOR, 2);
+  localparam int unsigned GROUP_CHAINS = NUM_CHAINS / NUM_GROUPS;
 
+  logic [NUM_CHAINS-1:0] fall_chains;
+  logic [NUM_CHAINS-1:0] so_fall;
+  logic [NUM_CHAINS-1:0] so_in;
   logic [NUM_CHAINS-1:0] so_reg;
   logic [LFSR_WIDTH-1:0] compacted;
   logic [LFSR_WIDTH-1:0] misr;
@@ -31,13 +36,33 @@ module wtn_misr
   logic interval_done;
   logic interval_fail;
 
+  // chains of falling-phase groups
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      fall_chains[g*GROUP_CHAINS+:GROUP_CHAINS] = {GROUP_CHAINS{cfg_if.cfg.shift.phase[g]}};
+    end
+  end
+
+  // falling-edge sample
+  // A falling-phase group shifts on the falling edge half a period before the rising edge that
+  // takes its unload, so its dom_so is sampled on that falling edge, before the shift changes it.
+  always_ff @(negedge clk) begin
+    if (rst) begin
+      so_fall <= '0;
+    end else begin
+      so_fall <= dom_so & fall_chains;
+    end
+  end
+
+  assign so_in = (dom_so & ~fall_chains) | (so_fall & fall_chains);
+
   // scan-out register
   // masked chains are cleared on the way in, so no X from them is ever stored
   always_ff @(posedge clk) begin
     if (rst) begin
       so_reg <= '0;
     end else if (misr_if.unload) begin
-      so_reg <= dom_so & ~mask_if.chain_mask;
+      so_reg <= so_in & ~mask_if.chain_mask;
     end
   end
 

@@ -143,6 +143,7 @@ module wtn_seq
       .cmd_refused(ctrl.cmd_refused),
       .session(ctrl.cfg.session),
       .capture(ctrl.cfg.capture),
+      .shift(ctrl.cfg.shift),
       .qch_cfg(ctrl.cfg.qch),
       .qtimeout(ctrl.cfg.qtimeout),
       .otp(ctrl.cfg.otp),

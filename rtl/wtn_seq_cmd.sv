@@ -11,6 +11,7 @@ module wtn_seq_cmd
 
     input cfg_session_t session,
     input cfg_capture_t capture,
+    input cfg_shift_t shift,
     input cfg_qch_t qch_cfg,
     input logic [23:0] qtimeout,
     input cfg_otp_t otp,
@@ -78,6 +79,7 @@ module wtn_seq_cmd
   logic ate_start;
   logic ate_blocked;
   logic ate_fields_bad;
+  logic ate_phase_bad;
 
   wtn_seq_predict u_predict (
       .clk(clk),
@@ -86,6 +88,7 @@ module wtn_seq_cmd
       .single_slice(single_now),
       .session(session),
       .capture(capture),
+      .shift(shift),
       .qch_cfg(qch_cfg),
       .qtimeout(qtimeout),
       .otp(otp),
@@ -194,8 +197,10 @@ module wtn_seq_cmd
       || (ate_cfg.patterns == '0) || ate_k_small || !pulses_valid(
       capture.pulses
   ) || (capture.launch != LAUNCH_LOC);
-  assign ate_accept = ate_start && !ate_blocked && !ate_fields_bad;
-  assign ate_refuse = ate_start && (ate_blocked || ate_fields_bad);
+  // a tester clock parked low would hold the output of an inverted group gate high
+  assign ate_phase_bad = shift.phase != '0;
+  assign ate_accept = ate_start && !ate_blocked && !ate_fields_bad && !ate_phase_bad;
+  assign ate_refuse = ate_start && (ate_blocked || ate_fields_bad || ate_phase_bad);
   assign ate_stop = ate_request && ate_cfg.stop;
 
 endmodule

@@ -10,6 +10,7 @@ module wtn_seq_predict
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_session_t session,
     input cfg_capture_t capture,
+    input cfg_shift_t shift,
     input cfg_qch_t qch_cfg,
     input logic [23:0] qtimeout,
     input cfg_otp_t otp,
@@ -65,6 +66,8 @@ module wtn_seq_predict
     if (capture.group_mask == '1) fields_ok_next = 1'b0;
     // staggered groups cannot all launch on the one last shift edge
     if (capture.launch && capture.stagger) fields_ok_next = 1'b0;
+    // a falling-phase group's last shift comes half a period before the launch edge
+    if (capture.launch && (shift.phase != '0)) fields_ok_next = 1'b0;
     if (qch_cfg.reset_hold == '0) fields_ok_next = 1'b0;
     if (qtimeout == '0) fields_ok_next = 1'b0;
     if (otp.pready_timeout == '0) fields_ok_next = 1'b0;

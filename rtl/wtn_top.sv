@@ -214,7 +214,8 @@ module wtn_top
       .dom_so (dom_so),
       .misr_if(misr_if.misr),
       .mask_if(mask_if.misr),
-      .ctrl_if(ctrl_if.misr)
+      .ctrl_if(ctrl_if.misr),
+      .cfg_if (ctrl_if.cfg_rd)
   );
 
   // domain clocks

@@ -1,5 +1,6 @@
 [options]
 mode prove
+multiclock on
 
 [engines]
 abc pdr
@@ -7,6 +8,7 @@ abc pdr
 [script]
 read_slang wtn_pkg.sv wtn_tables_pkg.sv wtn_ctrl_if.sv wtn_xctl_if.sv wtn_mask_if.sv wtn_misr_if.sv wtn_xctl.sv wtn_misr.sv wtn_fv_mask.sv --top wtn_fv_mask
 prep -top wtn_fv_mask
+formalff -clk2ff w:gclk %co:+[CLK] c:* %i
 setundef -undriven -anyseq
 
 [files]

@@ -1,6 +1,7 @@
 module wtn_fv_mask
   import wtn_pkg::*;
 (
+    input logic                  gclk,
     input logic                  clk,
     input logic                  rst,
     input logic [NUM_CHAINS-1:0] so_a,
@@ -11,19 +12,26 @@ module wtn_fv_mask
     input logic                  unload,
     input logic                  interval_last,
     input logic                  slice_last,
-    input logic [LFSR_WIDTH-1:0] golden
+    input logic [LFSR_WIDTH-1:0] golden,
+    input logic [NUM_GROUPS-1:0] phase
 );
 
   wtn_ctrl_if ctrl_if ();
   wtn_xctl_if xctl_if ();
   wtn_mask_if mask_if ();
 
+  localparam int unsigned CONTROLS_W = NUM_CHAINS + LFSR_WIDTH + NUM_GROUPS + 6;
+
   logic started;
   logic [NUM_CHAINS-1:0] chain_mask;
+  logic clk_last;
+  logic [CONTROLS_W-1:0] controls;
+  logic [CONTROLS_W-1:0] controls_last;
 
   // the enter and release strobes of xctl are left undriven and set free by the script
   assign xctl_if.mask_load = mask_load;
   assign xctl_if.mask = mask;
+  assign ctrl_if.cfg.shift.phase = phase;
 
   wtn_xctl u_xctl (
       .clk           (clk),
@@ -58,7 +66,8 @@ module wtn_fv_mask
         .dom_so (side == 0 ? so_a : so_b),
         .misr_if(misr_if.misr),
         .mask_if(mask_if.misr),
-        .ctrl_if(misr_ctrl.misr)
+        .ctrl_if(misr_ctrl.misr),
+        .cfg_if (ctrl_if.cfg_rd)
     );
   end
 
@@ -68,6 +77,21 @@ module wtn_fv_mask
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
+  end
+
+  // gclk flops are turned into solver-step flops by formalff in the .sby, so they see every step.
+  // clk changes at every step, and every input but the scan-out words changes only at a rising
+  // clk edge, as the sequencer's do.
+  assign controls = {rst, mask_load, mask, load, unload, interval_last, slice_last, golden, phase};
+
+  always_ff @(posedge gclk) begin
+    clk_last <= clk;
+    controls_last <= controls;
+  end
+
+  always_comb begin
+    assume (clk != clk_last);
+    if (started && !(clk && !clk_last)) assume (controls == controls_last);
   end
 
   // the two sides differ only on the chains that the current mask excludes

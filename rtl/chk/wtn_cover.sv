@@ -160,6 +160,20 @@ module wtn_cover
   los_refused_ate :
   cover property (@(posedge clk) disable iff (rst) ate_refuse && cfg.capture.launch);
 
+  // staggered shift: a session that shifts with a falling-phase group, an abort in its shift, and
+  // the two refusals of PHASE
+  phase_session :
+  cover property (@(posedge clk) disable iff (rst)
+      status.busy && cfg.shift.phase != '0 && status.phase == PHASE_SHIFT);
+  phase_abort_shift :
+  cover property (@(posedge clk) disable iff (rst)
+      abort_taken && cfg.shift.phase != '0 && status.phase == PHASE_SHIFT);
+  phase_refused_launch :
+  cover property (@(posedge clk) disable iff (rst)
+      cfg_error && cfg.capture.launch && cfg.shift.phase != '0);
+  phase_refused_ate :
+  cover property (@(posedge clk) disable iff (rst) ate_refuse && cfg.shift.phase != '0);
+
   // tester clock parked in mid-shift
   // The detector flags are sampled by clk_tst without a synchronizer. At the
   // first tester edge after a park, parked_long has been steady for at least

@@ -41,8 +41,9 @@ module wtn_diag_chk
   default disable iff (rst);
 
   // inputs from the sequencer and the misr
+  // a reset of one cycle clears the pending step of an unload taken in that cycle
   a_capture_follows_unload :
-  assert property (capture_valid == $past(unload));
+  assert property (!$past(rst) |-> capture_valid == $past(unload));
 
   a_interval_unload_with_unload :
   assert property (interval_unload |-> unload);

@@ -12,6 +12,8 @@ module wtn_misr_chk
     input logic interval_compare,
     input logic [LFSR_WIDTH-1:0] interval_sig,
     input logic [NUM_CHAINS-1:0] chain_mask,
+    input logic [NUM_CHAINS-1:0] dom_so,
+    input logic [NUM_GROUPS-1:0] phase,
     input logic [NUM_CHAINS-1:0] so_reg,
     input logic final_done,
     input logic final_fail,
@@ -24,9 +26,23 @@ module wtn_misr_chk
     input logic [NUM_CHAINS-1:0] capture_data
 );
 
+  localparam int unsigned GROUP_CHAINS = NUM_CHAINS / NUM_GROUPS;
+
   logic [LFSR_WIDTH-1:0] golden_loaded;
   logic boundary;
   logic interval_strobe;
+  logic [NUM_CHAINS-1:0] falling;
+  logic [NUM_CHAINS-1:0] so_at_fall;
+
+  // chain i belongs to group i / 40
+  always_comb begin
+    for (int i = 0; i < NUM_CHAINS; i++) falling[i] = phase[i/GROUP_CHAINS];
+  end
+
+  // dom_so as the falling edge before each rising edge sees it
+  always_ff @(negedge clk) begin
+    so_at_fall <= dom_so;
+  end
 
   // golden as last loaded, kept apart from the design register
   always_ff @(posedge clk) begin
@@ -67,6 +83,16 @@ module wtn_misr_chk
   // masked chains never reach the compactor
   a_masked_chains_clear :
   assert property ($past(unload) |-> (so_reg & chain_mask) == '0);
+
+  // unload of a rising-phase group: dom_so at the rising edge of the unload strobe
+  a_so_rising :
+  assert property (unload |=>
+    ((so_reg ^ ($past(dom_so) & ~$past(chain_mask))) & ~$past(falling)) == '0);
+
+  // unload of a falling-phase group: dom_so at the falling edge half a period earlier
+  a_so_falling :
+  assert property (unload |=>
+    ((so_reg ^ ($past(so_at_fall) & ~$past(chain_mask))) & $past(falling)) == '0);
 
   // signature register
   a_load_clears :
@@ -128,6 +154,8 @@ module wtn_misr_chk
   cover property (interval_fail);
   c_back_to_back_unload :
   cover property (unload ##1 unload);
+  c_unload_falling :
+  cover property (unload && (phase != '0) && (phase != '1));
 
 endmodule
 
@@ -143,6 +171,8 @@ bind wtn_misr wtn_misr_chk u_misr_chk (
     .interval_compare(misr_if.interval_compare),
     .interval_sig(misr_if.interval_sig),
     .chain_mask(mask_if.chain_mask),
+    .dom_so(dom_so),
+    .phase(cfg_if.cfg.shift.phase),
     .so_reg(so_reg),
     .final_done(misr_if.final_done),
     .final_fail(misr_if.final_fail),

@@ -44,6 +44,10 @@ module wtn_seq_chk
     input logic entered,
     input logic capture_ack,
     input cfg_capture_t capture,
+    input cfg_shift_t shift,
+    input logic run_accept,
+    input logic ate_start,
+    input logic ate_refuse,
     input logic window,
     input logic [5:0] window_step
 );
@@ -173,6 +177,21 @@ module wtn_seq_chk
   assert property (@(posedge clk) disable iff (rst)
     (los && occ_capture) ##1 !exit [* 3] |-> occ_shift);
 
+  // staggered shift: neither a launch-on-shift session nor an ate session with a falling-phase
+  // group
+  a_phase_launch_accept :
+  assert property (@(posedge clk) disable iff (rst)
+    run_accept |-> !(capture.launch && (shift.phase != '0)));
+
+  a_phase_launch_refused :
+  assert property (@(posedge clk) disable iff (rst)
+    (cmd_done && (cmd_op inside {CMD_RUN, CMD_RUN_SLICE}) && capture.launch
+      && (shift.phase != '0)) |-> cmd_refused);
+
+  a_phase_ate_refused :
+  assert property (@(posedge clk) disable iff (rst)
+    (ate_start && (shift.phase != '0)) |-> (ate_refuse && !ate_accept));
+
   // ate sessions start only from an accepted request
   assert property (@(posedge clk) disable iff (rst) (busy && ate_session && !$past(
       busy
@@ -262,6 +281,10 @@ bind wtn_seq wtn_seq_chk u_seq_chk (
     .entered(ate.entered),
     .capture_ack(ate.capture_ack),
     .capture(ctrl.cfg.capture),
+    .shift(ctrl.cfg.shift),
+    .run_accept(run_accept),
+    .ate_start(ctrl.ate_request && ctrl.ate_cfg.start && !ctrl.ate_cfg.stop),
+    .ate_refuse(ate_refuse),
     .window(state == SEQ_CAPTURE),
     .window_step(step)
 );

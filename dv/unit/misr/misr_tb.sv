@@ -24,7 +24,8 @@ module misr_tb;
       .dom_so(dom_so),
       .misr_if(misr_if),
       .mask_if(mask_if),
-      .ctrl_if(ctrl_if)
+      .ctrl_if(ctrl_if),
+      .cfg_if(ctrl_if)
   );
 
   wtn_prpg u_prpg (
@@ -91,6 +92,41 @@ module misr_tb;
     for (int n = 0; n < NUM_CHAINS; n += 32) bits[n+:32] = $urandom();
     return bits;
   endfunction
+
+  // scan-out as the domain drives it
+  // A rising-phase group's dom_so changes after the rising edge, a falling-phase group's after the
+  // falling edge half a period earlier, so the latter shows the word of the next rising edge from
+  // that falling edge on. With rising_late set, rising-phase groups settle only after the falling
+  // edge, as a slow but legal full-period path would.
+  logic [NUM_CHAINS-1:0] so_word;
+  logic [NUM_CHAINS-1:0] so_next;
+  bit so_next_known;
+  bit rising_late;
+
+  function automatic logic [NUM_CHAINS-1:0] falling_chains();
+    logic [NUM_CHAINS-1:0] chains;
+    for (int i = 0; i < NUM_CHAINS; i++) chains[i] = ctrl_if.cfg.shift.phase[i/40];
+    return chains;
+  endfunction
+
+  // word sampled at the coming rising edge, and the word after it where that is an unload
+  task automatic drive_so(input logic [NUM_CHAINS-1:0] word, input bit next_known,
+                          input logic [NUM_CHAINS-1:0] next);
+    logic [NUM_CHAINS-1:0] falling;
+    falling = falling_chains();
+    so_word = word;
+    so_next = next;
+    so_next_known = next_known;
+    dom_so = (dom_so & falling) | ((rising_late ? random_chains() : word) & ~falling);
+  endtask
+
+  always @(negedge clk) begin
+    logic [NUM_CHAINS-1:0] falling;
+    #1;
+    falling = falling_chains();
+    dom_so = ((so_next_known ? so_next : ~so_word) & falling) | (dom_so & ~falling);
+    if (rising_late) dom_so = (dom_so & falling) | (so_word & ~falling);
+  end
 
   // edge model, advanced at every falling edge with the inputs the next edge samples
   logic [LFSR_WIDTH-1:0] model_misr;
@@ -190,8 +226,8 @@ module misr_tb;
       if (misr_if.load) model_golden = misr_if.golden;
       model_step = misr_if.unload;
       if (misr_if.unload) begin
-        model_so = dom_so;
-        model_capture = dom_so & ~mask_if.chain_mask;
+        model_so = so_word;
+        model_capture = so_word & ~mask_if.chain_mask;
       end
 
       if (prpg_if.load) begin
@@ -268,6 +304,12 @@ module misr_tb;
 
   // idle cycle: everything outside a sampling window is noise
   task automatic idle(input bit hold_interval);
+    idle_before(hold_interval, 0, 'x);
+  endtask
+
+  // idle cycle whose next cycle may unload the word next
+  task automatic idle_before(input bit hold_interval, input bit next_known,
+                             input logic [NUM_CHAINS-1:0] next);
     misr_if.load = 0;
     misr_if.unload = 0;
     misr_if.pattern_last = 0;
@@ -278,7 +320,7 @@ module misr_tb;
     prpg_if.load = 0;
     prpg_if.shift = 0;
     prpg_if.seed = random_word();
-    dom_so = random_chains();
+    drive_so(random_chains(), next_known, next);
     tick();
   endtask
 
@@ -303,7 +345,7 @@ module misr_tb;
     prpg_if.load = 1;
     prpg_if.seed = seed;
     mask_if.chain_mask = chain_mask;
-    dom_so = random_chains();
+    drive_so(random_chains(), 0, 'x);
     tick();
     sequence_state = seed;
     shifts = 0;
@@ -312,8 +354,9 @@ module misr_tb;
     for (int w = 0; w <= pats; w++) begin
       int unsigned gap;
       gap = w == 0 ? $urandom_range(0, 2) : window + $urandom_range(0, gap_extra);
-      repeat (gap) begin
-        idle(hold > 0);
+      for (int n = 0; n < gap; n++) begin
+        if (n == gap - 1 && w > 0) idle_before(hold > 0, 1, response[(w-1)*chain_len]);
+        else idle(hold > 0);
         if (hold > 0) hold--;
         elapsed++;
         if (stop_after >= 0 && elapsed == stop_after) return;
@@ -348,7 +391,9 @@ module misr_tb;
         prpg_if.load = 0;
         prpg_if.shift = 1;
         prpg_if.seed = random_word();
-        dom_so = w > 0 ? response[pattern*chain_len+j] : random_chains();
+        if (w > 0 && j < chain_len - 1)
+          drive_so(response[pattern*chain_len+j], 1, response[pattern*chain_len+j+1]);
+        else drive_so(w > 0 ? response[pattern*chain_len+j] : random_chains(), 0, 'x);
         tick();
         elapsed++;
         if (stop_after >= 0 && elapsed == stop_after) return;
@@ -517,6 +562,31 @@ module misr_tb;
     end
   endtask
 
+  // staggered shift: the same slices as with PHASE = 0, half of them with late rising-phase groups
+  task automatic test_phase(input logic [NUM_GROUPS-1:0] phase);
+    ctrl_if.cfg.shift.phase = phase;
+    for (int n = 0; n < 16; n++) begin
+      rising_late = n % 2;
+      gap_extra = n % 4 < 2 ? 0 : 6;
+      random_slice(64, n % 3 == 0 ? 2 : 24, n % 4 == 1, $urandom_range(1), n % 4 == 1 ? 0 : -1,
+                   $urandom_range(0, 20));
+    end
+    rising_late = 1;
+    test_full_slice(256, 150);
+    rising_late = 0;
+  endtask
+
+  // PHASE changed between slices, as a register write between sessions would
+  task automatic test_phase_switch();
+    gap_extra = 3;
+    for (int n = 0; n < 24; n++) begin
+      ctrl_if.cfg.shift.phase = 4'($urandom_range(15));
+      rising_late = $urandom_range(1);
+      random_slice(48, 12, $urandom_range(1), $urandom_range(1), int'($urandom_range(2)),
+                   $urandom_range(0, 20));
+    end
+  endtask
+
   // the shared compactor table as the specification describes it
   task automatic check_compactor_table();
     int unsigned load[LFSR_WIDTH];
@@ -552,6 +622,8 @@ module misr_tb;
     model_so = '0;
     model_step = 0;
     prpg_known = 0;
+    rising_late = 0;
+    so_next_known = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "slices";
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
     void'($urandom(test_seed));
@@ -578,6 +650,16 @@ module misr_tb;
       "full_slice": test_full_slice(256, 150);
       "long_slice": test_full_slice(1024, 150);
       "reset": test_reset();
+      "phase_0": test_phase(4'h0);
+      "phase_5": test_phase(4'h5);
+      "phase_a": test_phase(4'hA);
+      "phase_f": test_phase(4'hF);
+      "phase_switch": test_phase_switch();
+      "phase_reset": begin
+        ctrl_if.cfg.shift.phase = 4'h5;
+        rising_late = 1;
+        test_reset();
+      end
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

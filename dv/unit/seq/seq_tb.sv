@@ -86,6 +86,7 @@ module seq_tb;
   bit verbose;
   bit strict_abort_unload;
   bit force_los;
+  bit force_phase;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -780,6 +781,7 @@ module seq_tb;
       ctrl_if.cfg.capture.launch  = 1;
       ctrl_if.cfg.capture.stagger = 0;
     end
+    if (force_phase) ctrl_if.cfg.shift.phase = 4'($urandom_range(1, 15));
   endtask
 
   // independent prediction
@@ -1367,6 +1369,7 @@ module seq_tb;
     ctrl_if.cfg.session.mode = slices > 1 ? MODE_KEYON : MODE_SLICE;
     ctrl_if.cfg.session.slices = SLICES_W'(slices);
     ctrl_if.cfg.otp = CFG_OTP_RESET;
+    if (force_phase) ctrl_if.cfg.shift.phase = 4'($urandom_range(1, 15));
     plan.otp_slice_position = -1;
     wait_ready();
     run_session(CMD_RUN, 0, -1, refused);
@@ -3172,6 +3175,73 @@ module seq_tb;
     finish_ate(q);
   endtask
 
+  // LAUNCH with a falling-phase group is refused with ERR = CFG, PHASE alone or with STAGGER is not
+  task automatic test_phase_refuse();
+    wait_ready();
+    for (int phase = 1; phase < 16; phase++) begin
+      default_config();
+      ctrl_if.cfg.capture.launch = 1;
+      ctrl_if.cfg.shift.phase = 4'(phase);
+      expect_refusal($sformatf("LAUNCH with PHASE %0h", phase), 1);
+    end
+    default_config();
+    ctrl_if.cfg.capture.launch = 1;
+    expect_accept("LAUNCH with PHASE 0");
+    for (int n = 0; n < 4; n++) begin
+      default_config();
+      ctrl_if.cfg.capture = random_capture();
+      ctrl_if.cfg.capture.stagger = n[0];
+      ctrl_if.cfg.shift.phase = n == 0 ? 4'hF : 4'($urandom_range(1, 15));
+      expect_accept($sformatf("PHASE %h, capture %h", ctrl_if.cfg.shift.phase, ctrl_if.cfg.capture));
+    end
+
+    // a refusal while busy sets no error
+    default_config();
+    stub_latency = 300;
+    command(CMD_RUN, 0);
+    if (command_refused) error("RUN refused");
+    repeat (5) tick();
+    ctrl_if.cfg.capture.launch = 1;
+    ctrl_if.cfg.shift.phase = 4'h5;
+    expect_refusal("LAUNCH with PHASE 5 while busy", 0);
+    default_config();
+    command(CMD_ABORT, 0);
+    while (ctrl_if.status.busy) tick();
+    stub_latency = 20;
+  endtask
+
+  // an ate start with a falling-phase group is refused, K_SMALL from K alone, and the same request
+  // runs once PHASE is 0
+  task automatic test_phase_ate_refuse();
+    comp_cfg_t request;
+    int unsigned k_min;
+    int unsigned q;
+    ate_config();
+    wait_ready();
+    k_min = k_min_of(ctrl_if.cfg.capture);
+    request = random_ate_cfg();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ctrl_if.cfg.shift.phase = 4'(1 << g);
+      expect_ate_refusal($sformatf("PHASE %h", ctrl_if.cfg.shift.phase), request, 0);
+    end
+    ctrl_if.cfg.shift.phase = 4'hF;
+    request.k = 6'(k_min);
+    expect_ate_refusal("PHASE F at K_MIN", request, 0);
+    request.k = 6'(k_min - 1);
+    expect_ate_refusal("PHASE F below K_MIN", request, 1);
+    request.k = 63;
+    expect_ate_refusal("PHASE F at K 63", request, 0);
+
+    ctrl_if.cfg.shift.phase = 4'h0;
+    request.k = 6'(k_min);
+    ate_update(request);
+    q = ate_edge;
+    tick();
+    if (!ctrl_if.status.busy || ctrl_if.comp_status.refused || ctrl_if.comp_status.k_small)
+      error("request not accepted with PHASE 0");
+    finish_ate(q);
+  endtask
+
   // LOS and LOC sessions in turn, with an ate session between two of them
   task automatic test_los_loc_switch();
     for (int n = 0; n < 6; n++) begin
@@ -3228,6 +3298,7 @@ module seq_tb;
     verbose = $test$plusargs("verbose");
     strict_abort_unload = 0;
     force_los = 0;
+    force_phase = 0;
     void'($urandom(seed));
     for (int s = 0; s < MAX_SLICES; s++) begin
       seed_of[s] = {$urandom, $urandom} | 64'h1;
@@ -3389,6 +3460,16 @@ module seq_tb;
       "los_diag_abort": begin
         force_los = 1;
         test_diag(4);
+      end
+      "phase_refuse": test_phase_refuse();
+      "phase_ate_refuse": test_phase_ate_refuse();
+      "phase_session": begin
+        force_phase = 1;
+        test_session(6, 3, 48, 12, 0);
+      end
+      "phase_full_slice": begin
+        force_phase = 1;
+        test_full(1, 0);
       end
       default: error($sformatf("unknown test %s", test_name));
     endcase
