@@ -10,6 +10,11 @@
 #                   period 0).
 #   ate_model.txt   "<key> <index> <hex value>" notes for debugging: k_min, period, the mask word of
 #                   every period, and the care bits and redraws of every pattern's cube
+#
+# A case with "shift": {"phase": N} adds CFG_SHIFT to ate_cfg.txt. A case with "refused": true must be
+# refused at the start request (PHASE other than 0, LAUNCH, a PULSES field or K below K_MIN). It has
+# no stream, and its ate_model.txt holds "refused 0 1", k_min and "comp_status 0 <value>", the
+# REFUSED, K_SMALL and K_MIN fields after the request.
 
 import json
 import sys
@@ -19,6 +24,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import gen_case  # noqa: E402
 import wtn_ate_model as am  # noqa: E402
 import wtn_model as wm  # noqa: E402
 
@@ -34,7 +40,7 @@ def load_case(path):
     case = json.loads(Path(path).read_text())
     capture = case.get('capture', {})
     capture = wm.Capture(tuple(capture.get('pulses', (2, 2, 2, 2))), capture.get('group_mask', 0),
-                         capture.get('stagger', False))
+                         capture.get('stagger', False), capture.get('launch', False))
     static = np.zeros(wm.CHAINS, dtype=np.uint8)
     static[list(case.get('ate_mask', []))] = 1
     k = case.get('k', 'min')
@@ -45,6 +51,7 @@ def load_case(path):
         patterns=case.get('patterns', 4),
         capture=capture,
         static_mask=static,
+        phase=gen_case.shift_phase(case),
     )
     return case, config
 
@@ -85,9 +92,32 @@ def encode_patterns(case, config, rng):
     return period_si, notes
 
 
+def config_lines(case, config):
+    cfg = [f'COMP_CFG {am.comp_cfg(config.chain_len, config.warmup, config.k, config.patterns):09x}',
+           f'CFG_CAPTURE {am.capture_word(config.capture):08x}']
+    for index, word in enumerate(am.ate_mask_words(config.static_mask)):
+        cfg.append(f'ATE_MASK{index} {word:08x}')
+    cfg.append(f'PATTERNS {config.patterns:x}')
+    if 'shift' in case:
+        cfg.append(f'CFG_SHIFT {config.phase:08x}')
+    return cfg
+
+
+def generate_refused(case, config, outdir):
+    if not config.refusals():
+        raise AteCaseError('the case is marked refused, but its start request is accepted')
+    outdir.mkdir(parents=True, exist_ok=True)
+    (outdir / 'ate_cfg.txt').write_text('\n'.join(config_lines(case, config)) + '\n')
+    info = ['refused 0 1', f'k_min 0 {am.k_min(config.capture):x}', f'comp_status 0 {config.refused_status():x}']
+    (outdir / 'ate_model.txt').write_text('\n'.join(info) + '\n')
+    return config, None, None, None
+
+
 def generate(case_path, outdir, model=None):
     case, config = load_case(case_path)
-    errors = config.errors()
+    if case.get('refused', False):
+        return generate_refused(case, config, Path(outdir))
+    errors = config.errors() or config.refusals()
     if errors:
         raise AteCaseError('; '.join(errors))
     rng = np.random.default_rng(case.get('seed', 1))
@@ -104,12 +134,7 @@ def generate(case_path, outdir, model=None):
 
     outdir = Path(outdir)
     outdir.mkdir(parents=True, exist_ok=True)
-    cfg = [f'COMP_CFG {am.comp_cfg(config.chain_len, config.warmup, config.k, config.patterns):09x}',
-           f'CFG_CAPTURE {am.capture_word(config.capture):08x}']
-    for index, word in enumerate(am.ate_mask_words(config.static_mask)):
-        cfg.append(f'ATE_MASK{index} {word:08x}')
-    cfg.append(f'PATTERNS {config.patterns:x}')
-    (outdir / 'ate_cfg.txt').write_text('\n'.join(cfg) + '\n')
+    (outdir / 'ate_cfg.txt').write_text('\n'.join(config_lines(case, config)) + '\n')
 
     lines = am.stream_lines(config, period_si, words, result.ate_so, rng)
     (outdir / 'ate_stream.txt').write_text(''.join(f'{drive:02x} {expect:02x} {care:02x}\n'

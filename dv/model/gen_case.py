@@ -22,11 +22,18 @@
 #                   err 0 <ERR register>          code [3:0], slice [8:4]
 #                   diag 0 <DIAG register>        diag_predict 0 <PREDICT of the diagnostic session>
 #                   diag_row <shift> <unload>     capture buffer rows, masked chains read 0
+#                 and, for a case with "shift", the flops of the core under test on each dom_clk group,
+#                 read from its netlist after the staggered-shift integration rule has been checked:
+#                   group_flops|group_scan_flops <group> <count>
 #   plusargs.txt  +case=<outdir>
+#
+# CFG_SHIFT (reg 058) is written to expect.txt only for a case with "shift": {"phase": N}, so that
+# cases without it keep their files byte for byte.
 #
 # Edges count clk_sys edges from edge 0 (the first sampling of qaccept_n low). Slices are listed in
 # session order.
 
+import functools
 import json
 import sys
 from pathlib import Path
@@ -64,8 +71,25 @@ def load_case(path):
         otp_retries=otp.get('retries', 2),
         pready_timeout=otp.get('pready_timeout', 16),
         diag_enable=case.get('diag', False),
+        phase=shift_phase(case),
     )
     return case, config
+
+
+def shift_phase(case):
+    phase = case.get('shift', {}).get('phase', 0)
+    if not 0 <= phase <= wm.GROUP_MASK:
+        raise ValueError(f'shift phase {phase} is not a 4-bit value')
+    return phase
+
+
+@functools.lru_cache(maxsize=None)
+def group_flop_lines():
+    import cut_netlist
+    check = cut_netlist.check_netlist(cut_netlist.Netlist.read(cut_netlist.SCAN_NETLIST))
+    if check.violations:
+        raise wm.ModelError(f'the core under test breaks the staggered-shift integration rule: {check.violations[0]}')
+    return tuple(cut_netlist.count_lines(check.counts, check.scan_counts))
 
 
 def slice_seeds(case):
@@ -99,8 +123,11 @@ def generate(case_path, outdir):
     expect = []
     model_lines = []
     for key, word in config.register_words().items():
-        expect.append(f'reg {wm.REGISTER_OFFSETS[key]:03x} {word:08x}')
+        if key != 'cfg_shift' or 'shift' in case:
+            expect.append(f'reg {wm.REGISTER_OFFSETS[key]:03x} {word:08x}')
     model_lines.append(f'cmd 0 {wm.command_word(op, slice_index):08x}')
+    if 'shift' in case:
+        model_lines.extend(group_flop_lines())
 
     errors = wm.config_errors(config, op)
     if op == wm.OP_RUN_SLICE or config.mode == wm.MODE_SLICE:
@@ -248,7 +275,7 @@ def main(argv):
         return 2
     try:
         errors = generate(argv[1], argv[2])
-    except (wm.XError, wm.ModelError) as error:
+    except (wm.XError, wm.ModelError, ValueError) as error:
         print(f'gen_case: {argv[1]}: {error}', file=sys.stderr)
         return 1
     if errors:

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-# usage: python3 dv/model/gen_random_case.py [--ate | --los] --out <folder> <seed> ...
+# usage: python3 dv/model/gen_random_case.py [--ate | --los | --phase] --out <folder> <seed> ...
 #
 # Draws one constrained-random session from each seed and writes its case folder
-# <folder>/random_lbist_<seed> (random_ate_<seed> with --ate, random_los_<seed> with --los).
+# <folder>/random_lbist_<seed> (random_ate_<seed> with --ate, random_los_<seed> with --los,
+# random_phase_<seed> with --phase).
 #
 # LBIST: case.json, then otp.hex, expect.txt and model.txt of gen_case.py for it, and random.txt,
 # one "<key> <index> <hex value>" per line:
@@ -26,6 +27,13 @@
 #   refuse 0 <0|1>                       LOS only: 1 tries the command first with CFG_CAPTURE
 #   refuse_capture|refuse_err|refuse_irq 0 <value>   refuse_capture (LAUNCH and STAGGER both set),
 #                                        which is refused with ERR refuse_err and IRQ_STATUS refuse_irq
+#
+# PHASE: LBIST seeds in LOC with CFG_SHIFT.PHASE from 1 to 15 (reg 058 in expect.txt), random.txt as
+# for LBIST, and
+#   aim 0 <1 + PHASE_AIMS index, or 0>  transition at which the disturbance is aimed
+#   refuse 0 <0|1>                       1 tries the command first with LAUNCH set and STAGGER clear,
+#                                        refused for PHASE alone; refuse_capture, refuse_err and
+#                                        refuse_irq as for LOS
 #
 # ATE: case.json, the files of gen_ate_case.py and random_ate.txt, "<key> 0 <hex value>":
 #   tst_half (clk_tst half period in ps), stop (stream line at which clk_tst is parked),
@@ -76,6 +84,26 @@ AIM_LEAD = {'abort': 2, 'wake_abort': 3, 'wake_seen': 0, 'reset': 0, 'locked': 0
 # every fourth LOS seed first tries its command with STAGGER set as well
 LOS_REFUSE_EVERY = 4
 
+# Staggered-shift seeds draw from a stream of their own too. ABORT, the wake abort and the system
+# reset come twice in every pass of the seeds through the kinds.
+PHASE_KINDS = ('abort', 'reset', 'wake_abort', 'diag_abort', 'abort', 'reset', 'wake_abort', 'diag_reset',
+               'diag_wake', 'early_abort', 'none', 'defect', 'locked', 'wake_seen', 'pready_hold', 'exit_timeout',
+               'diag_otp', 'deny', 'otp_retry', 'otp_fatal')
+PHASE_STREAM = 0x5A6E
+
+# An edge disturbance of a PHASE seed puts its x0 (or its edge) on a transition of a drawn window w
+# of a drawn slice: at offset d from its last shift edge a ('last', at a-1, a, the two edges without a
+# pulse and the first capture edge a+3), at offset d from the first shift edge a+W+1 of the next
+# window ('first', from the rise of dom_se at a+W-2 to the second shift), or on the middle shift of
+# the window ('mid'). The aim goes round as in the LOS seeds, and None draws the edge as the LBIST
+# seeds do.
+PHASE_AIMS = (('last', 0), ('first', 0), ('last', 1), ('first', -1), ('mid', 0), ('last', 3), ('first', 1),
+              ('last', -1), ('first', -3), ('last', 2), None)
+PHASE_MAX = 15
+
+# every fourth PHASE seed first tries its command with LAUNCH set as well
+PHASE_REFUSE_EVERY = 4
+
 ATE_KINDS = ('clock_stop', 'abort', 'stop', 'wake_abort', 'tst_reset', 'jtag_reset', 'sys_reset')
 ATE_PHASES = ('start_wait', 'mask', 'warmup', 'shift', 'capture')
 ATE_CLOCKS = ('running', 'parked', 'stopping')
@@ -122,6 +150,7 @@ TST_HALF_MIN = 15625
 TST_HALF_MAX = 20833
 
 LOCKED_ADDRESSES = (0x004, 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x080, 0x084, 0x088, 0x08C, 0x090)
+PHASE_LOCKED_ADDRESSES = LOCKED_ADDRESSES + (0x058,)
 
 # a seed whose defect the model does not see in the first session is drawn again
 DIAG_DRAWS = 6
@@ -193,7 +222,8 @@ def config_of(case):
         qch_retries=case['qch']['retries'], retry_wait=case['qch']['retry_wait'],
         reset_hold=case['qch']['reset_hold'], wake_abort=case['qch']['wake_abort'], qtimeout=case['qtimeout'],
         otp_base=case['otp']['base'], otp_retries=case['otp']['retries'],
-        pready_timeout=case['otp']['pready_timeout'], diag_enable=case['diag'])
+        pready_timeout=case['otp']['pready_timeout'], diag_enable=case['diag'],
+        phase=case.get('shift', {}).get('phase', 0))
 
 
 def draw_masks(rng, case, order):
@@ -218,7 +248,7 @@ def interval_end(config, interval):
     return wm.K_ENTER + (wm.INTERVAL_PATS * interval + wm.INTERVAL_PATS) * span + config.chain_len
 
 
-def draw_disturbance(rng, kind, case, config, op, order):
+def draw_disturbance(rng, kind, case, config, op, order, locked=LOCKED_ADDRESSES):
     keyon = config.mode == wm.MODE_KEYON and op == wm.OP_RUN
     natural = wm.K_ENTER + len(order) * wm.slice_length(config)
     end = natural + wm.K_EXIT_FIXED + config.reset_hold
@@ -235,7 +265,7 @@ def draw_disturbance(rng, kind, case, config, op, order):
         plan['at'] = int(rng.integers(0, end + 4))
     elif kind == 'locked':
         plan['at'] = int(rng.integers(8, natural))
-        plan['locked_addr'] = pick(rng, LOCKED_ADDRESSES)
+        plan['locked_addr'] = pick(rng, locked)
         plan['locked_data'] = int(rng.integers(0, 1 << 32))
     elif kind == 'deny':
         plan['denials'] = int(rng.integers(1, config.qch_retries + 3))
@@ -296,6 +326,45 @@ def aim_disturbance(rng, plan, config, order, offset):
     plan['at'] = max(at, 8 if kind == 'locked' else 3)
 
 
+def phase_aim(seed):
+    """Transition of an aimed disturbance of a PHASE seed, or None for an edge drawn as in LBIST seeds."""
+    turn, place = divmod(seed - 1, len(PHASE_KINDS))
+    return PHASE_AIMS[(turn + place) % len(PHASE_AIMS)]
+
+
+def transition_edges(config, position, target):
+    """Edges at a transition of every window of the slice at position k of the session."""
+    anchor, offset = target
+    load = wm.K_ENTER + position * wm.slice_length(config)
+    length = config.chain_len
+    span = length + config.capture.window()
+    if anchor == 'last':
+        return [load + window * span + length + offset for window in range(config.pats)]
+    if anchor == 'first':
+        return [load + (window + 1) * span + 1 + offset for window in range(config.pats)]
+    if anchor == 'mid':
+        return [load + window * span + 1 + (length - 1) // 2 + offset for window in range(config.pats + 1)]
+    raise ValueError(f'aim {target}')
+
+
+def aim_at_transition(rng, config, positions, target, lead, latest=None):
+    """Edge lead edges before the target of a drawn window, or None when none comes before latest."""
+    position = int(rng.integers(0, positions))
+    edges = [edge - lead for edge in transition_edges(config, position, target)]
+    if latest is not None:
+        edges = [edge for edge in edges if edge < latest]
+    return pick(rng, edges) if edges else None
+
+
+def aim_phase_disturbance(rng, plan, config, order, target):
+    kind = plan['kind']
+    if target is None or kind not in AIM_LEAD or kind in DIAG_KINDS:
+        return
+    at = aim_at_transition(rng, config, len(order), target, AIM_LEAD[kind])
+    plan['at'] = max(at, 8 if kind == 'locked' else 3)
+    plan['aim'] = PHASE_AIMS.index(target) + 1
+
+
 def draw_early_abort(rng, case, plan):
     """ABORT before edge 3: in the fetch, the quiesce, the denial wait or around the accept."""
     phase = pick(rng, EARLY_PHASES)
@@ -318,7 +387,7 @@ def draw_early_abort(rng, case, plan):
         plan['at'] = int(rng.integers(-4, 3))
 
 
-def draw_diag_disturbance(rng, config, model, plan, offset=None):
+def draw_diag_disturbance(rng, config, model, plan, offset=None, target=None):
     """Edge, interval or record of the disturbance in the diagnostic session, from its model outcome."""
     natural = wm.K_ENTER + wm.slice_length(config)
     last_interval = config.pats // wm.INTERVAL_PATS - 1
@@ -340,9 +409,13 @@ def draw_diag_disturbance(rng, config, model, plan, offset=None):
     else:
         plan['diag_at'] = -1 if rng.random() < 0.2 else int(rng.integers(0, natural + wm.K_EXIT_FIXED
                                                                           + config.reset_hold + 4))
-    if offset is not None and plan.get('diag_at', -1) >= 0:
+    if (offset is not None or target is not None) and plan.get('diag_at', -1) >= 0:
         bound = max(4, latest) if kind in ('diag_abort', 'diag_wake') else None
-        aimed = aim_at_launch(rng, config, 1, offset - AIM_LEAD[kind], bound)
+        if offset is not None:
+            aimed = aim_at_launch(rng, config, 1, offset - AIM_LEAD[kind], bound)
+        else:
+            aimed = aim_at_transition(rng, config, 1, target, AIM_LEAD[kind], bound)
+            plan['aim'] = 0 if aimed is None else PHASE_AIMS.index(target) + 1
         if aimed is not None:
             plan['diag_at'] = max(3, aimed)
 
@@ -443,10 +516,13 @@ def expose_defect(case, op):
     return not wm.config_errors(config_of(case), op)
 
 
-def draw_lbist(rng, seed, outdir, los=False):
+def draw_lbist(rng, seed, outdir, los=False, phase=False):
     if los:
         kind = LOS_KINDS[(seed - 1) % len(LOS_KINDS)]
         turn = (seed - 1) // len(LOS_KINDS)
+    elif phase:
+        kind = PHASE_KINDS[(seed - 1) % len(PHASE_KINDS)]
+        turn = (seed - 1) // len(PHASE_KINDS)
     else:
         kind = KINDS[seed % len(KINDS)]
         turn = seed // len(KINDS)
@@ -457,14 +533,20 @@ def draw_lbist(rng, seed, outdir, los=False):
     for _ in range(DIAG_DRAWS if diag_kind else 1):
         case, config, op = draw_config(rng, want_diag, DIAG_SHORT_CHAIN_PATTERNS if diag_kind else SHORT_CHAIN_PATTERNS,
                                        los)
+        if phase:
+            case['shift'] = {'phase': int(rng.integers(1, PHASE_MAX + 1))}
+            config = config_of(case)
         order = wm.run_slices(config, op, case['slice'])
         draw_masks(rng, case, order)
-        plan = draw_disturbance(rng, kind, case, config, op, order)
+        locked = PHASE_LOCKED_ADDRESSES if phase else LOCKED_ADDRESSES
+        plan = draw_disturbance(rng, kind, case, config, op, order, locked)
         if los:
             aim_disturbance(rng, plan, config, order, los_offset(seed))
+        if phase:
+            aim_phase_disturbance(rng, plan, config, order, phase_aim(seed))
         if diag_kind and not expose_defect(case, op):
             continue
-        case['name'] = f'random_{"los" if los else "lbist"}_{seed}'
+        case['name'] = f'random_{"los" if los else "phase" if phase else "lbist"}_{seed}'
         (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
         errors = gen_case.generate(outdir / 'case.json', outdir)
         if errors:
@@ -486,13 +568,31 @@ def refusal_rows(seed, case, op):
             ('refuse_err', 0, wm.ERR_CFG), ('refuse_irq', 0, IRQ_ERR)]
 
 
-def generate(seed, outdir, los=False):
-    rng = np.random.default_rng((LOS_STREAM, seed) if los else seed)
+def phase_refusal_rows(seed, case, op):
+    """The command with LAUNCH set and STAGGER clear, tried before the session of every fourth PHASE seed.
+
+    It is tried only where LAUNCH alone would be accepted, so that PHASE is the one reason for the refusal.
+    """
+    if seed % PHASE_REFUSE_EVERY != PHASE_REFUSE_EVERY - 1:
+        return [('refuse', 0, 0)]
+    capture = {**case['capture'], 'stagger': False, 'launch': True}
+    refused = config_of({**case, 'capture': capture})
+    if wm.config_errors(config_of({**case, 'capture': capture, 'shift': {'phase': 0}}), op):
+        return [('refuse', 0, 0)]
+    if not wm.config_errors(refused, op):
+        raise ValueError('the model accepts LAUNCH with a shift phase')
+    return [('refuse', 0, 1), ('refuse_capture', 0, refused.register_words()['cfg_capture']),
+            ('refuse_err', 0, wm.ERR_CFG), ('refuse_irq', 0, IRQ_ERR)]
+
+
+def generate(seed, outdir, los=False, phase=False):
+    rng = np.random.default_rng((LOS_STREAM, seed) if los else (PHASE_STREAM, seed) if phase else seed)
     outdir = Path(outdir)
     outdir.mkdir(parents=True, exist_ok=True)
-    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir, los)
+    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir, los, phase)
     if plan['kind'] in DIAG_KINDS:
-        draw_diag_disturbance(rng, config, model, plan, los_offset(seed) if los else None)
+        draw_diag_disturbance(rng, config, model, plan, los_offset(seed) if los else None,
+                              phase_aim(seed) if phase else None)
 
     lines = [('op', 0, op), ('slice', 0, case['slice']), ('slices', 0, len(order)),
              ('kind', 0, KINDS.index(plan['kind'])), ('at', 0, plan['at'] & 0xFFFF_FFFF),
@@ -544,6 +644,9 @@ def generate(seed, outdir, los=False):
               ('reset_rst', 0, RESET_ISO + RESET_HOLD_DEFAULT)]
     if los:
         lines += refusal_rows(seed, case, op)
+    if phase:
+        lines.append(('aim', 0, plan.get('aim', 0)))
+        lines += phase_refusal_rows(seed, case, op)
     (outdir / 'random.txt').write_text(''.join(f'{key} {index:x} {value:x}\n' for key, index, value in lines))
 
 
@@ -644,6 +747,7 @@ def main(argv):
     kinds = parser.add_mutually_exclusive_group()
     kinds.add_argument('--ate', action='store_true')
     kinds.add_argument('--los', action='store_true')
+    kinds.add_argument('--phase', action='store_true')
     parser.add_argument('--out', required=True)
     parser.add_argument('seeds', type=int, nargs='+')
     args = parser.parse_args(argv[1:])
@@ -654,12 +758,12 @@ def main(argv):
     wtn_diag_model.defect_cells = functools.lru_cache(maxsize=None)(wtn_diag_model.defect_cells)
     failed = 0
     for seed in args.seeds:
-        name = f'random_{"ate" if args.ate else "los" if args.los else "lbist"}_{seed}'
+        name = f'random_{"ate" if args.ate else "los" if args.los else "phase" if args.phase else "lbist"}_{seed}'
         try:
             if args.ate:
                 generate_ate(seed, Path(args.out) / name)
             else:
-                generate(seed, Path(args.out) / name, args.los)
+                generate(seed, Path(args.out) / name, args.los, args.phase)
         except (wm.XError, wm.ModelError, gen_ate_case.AteCaseError, ValueError) as error:
             print(f'gen_random_case: {name}: {error}', file=sys.stderr)
             failed += 1

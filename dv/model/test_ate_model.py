@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import json
 import subprocess
 import sys
 import tempfile
@@ -329,6 +330,72 @@ def case_folders():
     assert observe.static_mask.sum() == 6 and observe.warmup == 15
     stagger = cases()['ate_stagger'][0]
     assert stagger.k == am.k_min(stagger.capture) == 30
+
+
+# staggered shift: an ATE start with PHASE other than 0 is refused
+
+@check
+def phase_refuses_start():
+    capture = wm.Capture((4, 4, 4, 4), 0, True)
+    low = am.k_min(capture)
+    assert am.AteConfig(capture=capture, k=low).refusals() == []
+    for phase in range(1, 16):
+        config = am.AteConfig(capture=capture, k=low, phase=phase)
+        assert len(config.refusals()) == 1 and 'phase' in config.refusals()[0], phase
+        assert config.refused_status() == am.CS_REFUSED | low << 8
+        assert config.errors() == []
+
+    # K_SMALL follows K alone, whatever else refuses the request
+    assert am.AteConfig(capture=capture, k=low - 1, phase=0b1000).refused_status() == \
+        am.CS_REFUSED | am.CS_K_SMALL | low << 8
+    assert am.AteConfig(capture=capture, k=low - 1).refused_status() == am.CS_REFUSED | am.CS_K_SMALL | low << 8
+    launch = wm.Capture((4, 4, 4, 4), 0, True, True)
+    assert am.AteConfig(capture=launch, k=low, phase=1).refusals() == ['launch-on-shift', 'shift phase 0x1']
+    assert am.CS_REFUSED == 1 << 3 and am.CS_K_SMALL == 1 << 6
+    try:
+        am.AteConfig(capture=capture, k=low).refused_status()
+    except ValueError:
+        pass
+    else:
+        raise AssertionError('an accepted request has a refused status')
+
+
+def ate_case_files(case, folder):
+    """Files of gen_ate_case for the case, or the generator's error."""
+    path = Path(folder) / f'{case["name"]}.json'
+    path.write_text(json.dumps(case))
+    outdir = Path(folder) / case['name']
+    try:
+        gen_ate_case.generate(path, outdir, shared_model())
+    except gen_ate_case.AteCaseError as error:
+        return str(error), {}
+    return None, {item.name: item.read_text() for item in outdir.iterdir()}
+
+
+@check
+def phase_ate_case_folders():
+    base = json.loads((CASES / 'ate_short.json').read_text())
+    with tempfile.TemporaryDirectory() as folder:
+        _, plain = ate_case_files(dict(base, name='plain'), folder)
+        _, zero = ate_case_files(dict(base, name='zero', shift={'phase': 0}), folder)
+        error, refused = ate_case_files(dict(base, name='refused', shift={'phase': 6}, refused=True), folder)
+        running, _ = ate_case_files(dict(base, name='running', shift={'phase': 6}), folder)
+        accepted, _ = ate_case_files(dict(base, name='accepted', shift={'phase': 0}, refused=True), folder)
+
+    # PHASE 0 written explicitly adds its register and changes nothing else
+    assert plain['ate_stream.txt'] == cases()['ate_short'][4]
+    assert zero['ate_cfg.txt'] == plain['ate_cfg.txt'] + 'CFG_SHIFT 00000000\n'
+    assert {name: text for name, text in zero.items() if name != 'ate_cfg.txt'} == \
+        {name: text for name, text in plain.items() if name != 'ate_cfg.txt'}
+
+    assert error is None, error
+    assert refused['ate_cfg.txt'] == plain['ate_cfg.txt'] + 'CFG_SHIFT 00000006\n'
+    assert 'ate_stream.txt' not in refused
+    info = {key: int(value, 16) for key, _, value in (line.split() for line in refused['ate_model.txt'].splitlines())}
+    low = am.k_min(wm.Capture())
+    assert info == {'refused': 1, 'k_min': low, 'comp_status': am.CS_REFUSED | low << 8}, info
+    assert running is not None and 'shift phase 0x6' in running
+    assert accepted is not None and 'accepted' in accepted
 
 
 # encoding figure

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import functools
 import json
 import random
 import re
@@ -751,6 +752,228 @@ def gen_case_los_small():
 
     assert refusal[('refused', 0)] == 1 and refusal[('err', 0)] == wm.ERR_CFG
     assert refusal[('reg', 0x008)] == 0x2222 | 1 << 20 | 1 << 21
+
+
+# staggered shift
+
+SPEC = HERE.parents[1] / 'doc' / 'interface.rst'
+GROUP_FLOPS = (6000, 6000, 6000, 6017)
+
+
+@check
+def shift_register_word():
+    text = SPEC.read_text()
+    row = re.search(r'^(0x[0-9A-F]{3})\s+CFG_SHIFT\s+(\w+)\s+(0x[0-9A-F_]+)', text, re.M)
+    assert row and row.group(2) == 'RW', 'no CFG_SHIFT row in the register map'
+    assert wm.REGISTER_OFFSETS['cfg_shift'] == int(row.group(1), 16) == 0x058
+    assert wm.Config().register_words()['cfg_shift'] == int(row.group(3).replace('_', ''), 16) == 0
+    assert re.search(r'^\[3:0\]\s+PHASE\s', text, re.M), 'no PHASE field at [3:0]'
+    for phase in range(16):
+        words = wm.Config(phase=phase).register_words()
+        assert words['cfg_shift'] == phase
+        assert {key: value for key, value in words.items() if key != 'cfg_shift'} == \
+            {key: value for key, value in wm.Config().register_words().items() if key != 'cfg_shift'}
+    offsets = list(wm.REGISTER_OFFSETS.values())
+    assert len(set(offsets)) == len(offsets)
+
+
+@check
+def shift_configuration_checks():
+    los = wm.Capture((2, 2, 2, 2), 0, False, True)
+    assert wm.config_errors(wm.Config(capture=los)) == []
+    for phase in range(1, 16):
+        errors = wm.config_errors(wm.Config(capture=los, phase=phase))
+        assert len(errors) == 1 and 'phase' in errors[0], (phase, errors)
+        assert wm.config_errors(wm.Config(phase=phase)) == []
+        assert wm.config_errors(wm.Config(capture=wm.Capture((1, 2, 3, 4), 0b0100, True), phase=phase)) == []
+        assert wm.config_errors(wm.Config(capture=los, phase=phase), wm.OP_RUN_SLICE)
+    # PHASE adds nothing to the window, so PREDICT and the budgets stay those of PHASE 0
+    for config in (wm.Config(), wm.Config(mode=wm.MODE_KEYON, slices=32, pats=1024)):
+        staggered = wm.Config(**{**config.__dict__, 'phase': 0xF})
+        assert wm.predict(staggered) == wm.predict(config)
+        assert wm.slice_edges(staggered, 0) == wm.slice_edges(config, 0)
+
+
+def phase_variants(case, folder):
+    """gen_case expectations of a case without "shift" and with PHASE 0 and 0xF, run in this process."""
+    import gen_case
+    import wtn_sim4
+    builders = wtn_sim4.fast_cut, wtn_sim4.fast_scan
+    wtn_sim4.fast_cut, wtn_sim4.fast_scan = (functools.lru_cache(maxsize=None)(build) for build in builders)
+    variants = []
+    try:
+        for name, extra in (('none', {}), ('zero', {'shift': {'phase': 0}}), ('all', {'shift': {'phase': 15}})):
+            path = Path(folder) / f'{case["name"]}_{name}.json'
+            path.write_text(json.dumps({**case, **extra}))
+            out = Path(folder) / path.stem
+            assert gen_case.generate(path, out) == []
+            lines = [line.split() for text in ('expect.txt', 'model.txt')
+                     for line in (out / text).read_text().splitlines()]
+            variants.append({(key, int(index, 16)): int(value, 16) for key, index, value in lines})
+    finally:
+        wtn_sim4.fast_cut, wtn_sim4.fast_scan = builders
+    return variants
+
+
+@check
+def phase_independent_expectations():
+    # PREDICT, signatures, intervals, goldens, records and diagnosis are the same for every PHASE
+    cases = [
+        {'name': 'keyon', 'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 32, 'chain_len': 150, 'seed': 9,
+         'capture': {'pulses': [1, 2, 3, 4], 'group_mask': 8, 'stagger': True}, 'diag': True, 'defect': 'stuck'},
+        {'name': 'short', 'command': 'RUN_SLICE', 'slice': 3, 'pats': 16, 'chain_len': 7, 'seed': 4,
+         'bad_golden': [3]},
+    ]
+    flop_keys = {'group_flops', 'group_scan_flops'}
+    with tempfile.TemporaryDirectory() as folder:
+        for case in cases:
+            none, zero, full = phase_variants(case, folder)
+            assert zero[('reg', 0x058)] == 0 and full[('reg', 0x058)] == 0xF and ('reg', 0x058) not in none
+            assert {key: value for key, value in zero.items() if key != ('reg', 0x058)} == \
+                {key: value for key, value in full.items() if key != ('reg', 0x058)}, case['name']
+            assert {key: value for key, value in zero.items() if key != ('reg', 0x058) and key[0] not in flop_keys} \
+                == none, case['name']
+            assert any(key[0] == 'diag_row' for key in none) == (case['name'] == 'keyon')
+            assert none[('refused', 0)] == 0 and none[('fail_map', 0)]
+
+
+@check
+def gen_case_phase_small():
+    case = {'name': 'phase', 'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 16, 'chain_len': 150, 'seed': 6,
+            'capture': {'pulses': [2, 1, 2, 1]}, 'shift': {'phase': 0b0101}}
+    refused = dict(case, name='phase_los', capture={'launch': True})
+    with tempfile.TemporaryDirectory() as folder:
+        items = generated(case, folder)
+        refusal = generated(refused, folder)
+        path = Path(folder) / 'phase_wide.json'
+        path.write_text(json.dumps(dict(case, shift={'phase': 16})))
+        wide = subprocess.run([sys.executable, str(HERE / 'gen_case.py'), str(path), folder],
+                              capture_output=True, text=True)
+    assert items[('reg', 0x058)] == 0b0101 and items[('refused', 0)] == 0 and items[('pass', 0)] == 1
+    assert items[('predict', 2)] == wm.predict(wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16,
+                                                         capture=wm.Capture((2, 1, 2, 1))))
+    assert [items[('group_flops', group)] for group in range(4)] == list(GROUP_FLOPS)
+    assert [items[('group_scan_flops', group)] for group in range(4)] == [6000] * 4
+    assert refusal[('refused', 0)] == 1 and refusal[('err', 0)] == wm.ERR_CFG
+    assert refusal[('final_predict', 0)] == 0 and refusal[('reg', 0x058)] == 0b0101
+    assert refusal[('reg', 0x008)] == 0x2222 | 1 << 21
+    assert wide.returncode != 0 and 'phase 16' in wide.stderr
+
+
+@check
+def phase_random_transitions():
+    # the aims of the random_phase seeds against the shift edges of the timeline
+    import gen_random_case as grc
+    for pulses, group_mask, stagger, length in (((1, 2, 3, 4), 0, False, 10), ((2, 1, 4, 3), 0b0100, True, 1),
+                                                ((4, 4, 4, 4), 0, True, 150)):
+        config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16, chain_len=length,
+                           capture=wm.Capture(pulses, group_mask, stagger))
+        window = config.capture.window()
+        for position in range(2):
+            load = wm.K_ENTER + position * wm.slice_length(config)
+            shifts = {load + w * (length + window) + k for w in range(17) for k in range(1, length + 1)}
+            last = grc.transition_edges(config, position, ('last', 0))
+            first = grc.transition_edges(config, position, ('first', 0))
+            middle = grc.transition_edges(config, position, ('mid', 0))
+            assert len(last) == len(first) == 16 and len(middle) == 17
+            for a, f in zip(last, first):
+                assert a in shifts and a + 1 not in shifts and f in shifts and f - 1 not in shifts
+                assert not any(edge in shifts for edge in range(a + 1, f)) and f - a == window + 1
+            assert set(middle) <= shifts
+            assert grc.transition_edges(config, position, ('last', 3)) == [a + 3 for a in last]
+    for seed in range(1, 2 * len(grc.PHASE_KINDS) + 1):
+        target = grc.phase_aim(seed)
+        assert target is None or target in grc.PHASE_AIMS
+    kinds = set(grc.PHASE_KINDS)
+    assert kinds == set(grc.KINDS), kinds ^ set(grc.KINDS)
+    assert all(grc.PHASE_KINDS.count(kind) == 2 for kind in ('abort', 'wake_abort', 'reset'))
+
+
+# staggered-shift integration rule on the netlists of the core under test
+
+_netlists = {}
+
+
+def netlist_text(kind):
+    import cut_kyupy
+    path = cut_kyupy.SCAN_NETLIST if kind == 'scan' else cut_kyupy.NETLIST
+    return path, path.read_text()
+
+
+def checked(kind, text=None):
+    import cut_netlist
+    if text is None:
+        if kind not in _netlists:
+            path, text = netlist_text(kind)
+            _netlists[kind] = cut_netlist.check_netlist(cut_netlist.Netlist(text, str(path)))
+        return _netlists[kind]
+
+    # an edited netlist is checked from a copy of its own
+    with tempfile.TemporaryDirectory() as folder:
+        copy = Path(folder) / f'cut_{kind}_edited.v'
+        copy.write_text(text)
+        result = cut_netlist.check_netlist(cut_netlist.Netlist.read(copy))
+    return result
+
+
+def cell_flops(kind):
+    import cut_kyupy
+    _, flops = cut_kyupy.load_circuit(cut_kyupy.SCAN_NETLIST if kind == 'scan' else cut_kyupy.NETLIST)
+    return flops
+
+
+def edit_pin(text, flop, pin, value):
+    """Netlist text with the C or D pin of the flop instance connected to value, and the old connection."""
+    start = text.index(f'\\{flop} ')
+    start = text.index(f'.{pin}(', start) + len(pin) + 2
+    end = text.index('),\n', start)
+    return text[:start] + value + text[end:], text[start:end]
+
+
+@check
+def scan_chains_stay_in_their_group():
+    for kind in ('capture', 'scan'):
+        check = checked(kind)
+        assert check.violations == [], (kind, check.violations[:5])
+        assert check.counts == list(GROUP_FLOPS) and check.scan_counts == [6000] * 4, (kind, check.counts)
+        notes.append(f'{kind} netlist: flops on dom_clk[0] to [3]: {check.counts}, scan cells {check.scan_counts}')
+
+    # the traced scan path is the cell order of the model's kyupy netlist, cell by cell
+    check = checked('scan')
+    traced = [check.flop_name(flop) for chain in check.chains for flop in chain]
+    assert len(traced) == wm.CHAINS * wm.MAX_CHAIN_LEN
+    assert traced == cell_flops('scan')
+    assert [check.flop_name(flop) for flop in check.cells] == cell_flops('capture')
+
+
+@check
+def planted_group_crossing_fails():
+    # deliberate test edits of netlist copies: each must break the rule
+    path, text = netlist_text('scan')
+    flops = cell_flops('scan')
+    last_of_group0 = flops[39 * 150 + 75]
+    first_of_group1 = flops[40 * 150 + 75]
+
+    # chains 39 and 40 swap their tails at cell 75, so each passes into the other's group
+    crossed, data39 = edit_pin(text, last_of_group0, 'D', 'PLANTED_D40')
+    crossed, data40 = edit_pin(crossed, first_of_group1, 'D', data39)
+    crossed = crossed.replace('PLANTED_D40', data40, 1)
+    assert crossed != text and data39 != data40
+    violations = checked('scan', crossed).violations
+    assert any(line.startswith('chain 39 cell 75') and 'group 1' in line for line in violations), violations[:5]
+    assert any(line.startswith('chain 40 cell 75') and 'group 0' in line for line in violations), violations[:5]
+    assert any('chain 39 from dom_si[39] ends at dom_so[40]' in line for line in violations), violations[:5]
+
+    # one cell of chain 41 clocked by dom_clk[2], the scan path unchanged, in both netlists
+    for kind in ('scan', 'capture'):
+        path, text = netlist_text(kind)
+        flop = cell_flops(kind)[41 * 150 + 10]
+        moved, clock = edit_pin(text, flop, 'C', 'dom_clk[2]')
+        assert clock == 'dom_clk[1]', clock
+        result = checked(kind, moved)
+        assert any(line.startswith('chain 41 cell 10') and 'dom_clk[2]' in line for line in result.violations), \
+            (kind, result.violations[:5])
+        assert result.counts == [6000, 5999, 6001, 6017], result.counts
 
 
 def main():

@@ -13,6 +13,11 @@ MAX_PATTERNS = 65535
 CAPTURE_OVERHEAD = 20
 X = 2
 
+# comp_status bits
+CS_REFUSED = 1 << 3
+CS_K_SMALL = 1 << 6
+CS_K_MIN_SHIFT = 8
+
 MASK_LISTED = 1
 MASK_OBSERVE = 2
 UNUSED_INDEX = 255
@@ -240,6 +245,7 @@ class AteConfig:
     patterns: int = 1
     capture: wm.Capture = field(default_factory=wm.Capture)
     static_mask: np.ndarray = field(default_factory=lambda: np.zeros(wm.CHAINS, dtype=np.uint8))
+    phase: int = 0
 
     def period(self):
         return MASK_LOAD_CYCLES + self.warmup + self.chain_len + self.k
@@ -255,6 +261,31 @@ class AteConfig:
         if not 1 <= self.patterns <= MAX_PATTERNS:
             errors.append(f'patterns {self.patterns}')
         return errors
+
+    def refusals(self):
+        """Reasons for which the system domain refuses the start request of an idle block."""
+        reasons = []
+        if not 1 <= self.chain_len <= wm.MAX_CHAIN_LEN:
+            reasons.append(f'chain_len {self.chain_len}')
+        if self.patterns == 0:
+            reasons.append('patterns 0')
+        for group in range(wm.GROUPS):
+            if not 1 <= self.capture.pulses[group] <= 4:
+                reasons.append(f'pulses[{group}] {self.capture.pulses[group]}')
+        if self.capture.launch:
+            reasons.append('launch-on-shift')
+        if self.phase & wm.GROUP_MASK:
+            reasons.append(f'shift phase {self.phase & wm.GROUP_MASK:#x}')
+        if self.k < k_min(self.capture):
+            reasons.append(f'k {self.k} below {k_min(self.capture)}')
+        return reasons
+
+    def refused_status(self):
+        """COMP_STATUS after a refused start request: REFUSED, K_SMALL for K alone, and K_MIN."""
+        if not self.refusals():
+            raise ValueError('the start request is accepted')
+        k_small = self.k < k_min(self.capture)
+        return CS_REFUSED | (CS_K_SMALL if k_small else 0) | k_min(self.capture) << CS_K_MIN_SHIFT
 
 
 @dataclass

@@ -40,6 +40,8 @@ OTP_SEED_WORD = 0
 OTP_FINAL_WORD = 8
 OTP_INTERVAL_WORD = 16
 
+GROUP_MASK = (1 << GROUPS) - 1
+
 MODE_SLICE = 0
 MODE_KEYON = 1
 
@@ -297,6 +299,7 @@ class Config:
     otp_retries: int = 2
     pready_timeout: int = 16
     diag_enable: bool = False
+    phase: int = 0
 
     def register_words(self):
         session = ((self.mode & 3) | (int(self.stop_on_fail) << 2) | ((self.slices & 0x3F) << 4)
@@ -318,6 +321,7 @@ class Config:
             'cfg_otp_base': self.otp_base & 0xFFFFFFFC,
             'cfg_otp': otp,
             'cfg_diag': int(self.diag_enable),
+            'cfg_shift': self.phase & GROUP_MASK,
         }
 
 
@@ -329,6 +333,7 @@ REGISTER_OFFSETS = {
     'cfg_otp_base': 0x014,
     'cfg_otp': 0x018,
     'cfg_diag': 0x01C,
+    'cfg_shift': 0x058,
 }
 
 
@@ -371,6 +376,8 @@ def config_errors(config, op=OP_RUN):
         errors.append('every group masked')
     if config.capture.launch and config.capture.stagger:
         errors.append('launch-on-shift with stagger')
+    if config.capture.launch and config.phase & GROUP_MASK:
+        errors.append(f'launch-on-shift with shift phase {config.phase & GROUP_MASK:#x}')
     if config.reset_hold < 1:
         errors.append('reset_hold 0')
     if config.qtimeout < 1:
