@@ -21,7 +21,7 @@ if [[ ${COVERAGE:-0} == 1 ]]; then
 fi
 mkdir -p "$BUILD/cov"
 
-# the bench's c++ build peaks near 2 GB with coverage counting
+# the bench's c++ build peaks at about 1.5 GB with coverage counting
 source scripts/memory_slots.sh
 
 build_bench() {
@@ -77,6 +77,7 @@ generate_cases() {
     random_lbist) file=random.txt generator=(python3 dv/model/gen_random_case.py --out "$CASES") ;;
     random_ate) file=random_ate.txt generator=(python3 dv/model/gen_random_case.py --ate --out "$CASES") ;;
     random_los) file=random.txt generator=(python3 dv/model/gen_random_case.py --los --out "$CASES") ;;
+    random_phase) file=random.txt generator=(python3 dv/model/gen_random_case.py --phase --out "$CASES") ;;
   esac
   mkdir -p "$CASES/locks"
   for name in "$@"; do
@@ -141,7 +142,7 @@ case_list() {
   echo "$args"
 }
 CAPTURE_NAMES=$(find dv/tests/cases -name 'capture_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)
-REFUSED_NAMES=$(find dv/tests/cases -name 'refused_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)
+REFUSED_NAMES=$(find dv/tests/cases -name 'refused_*.json' ! -name 'refused_phase_*' -printf '%f\n' | sed 's/\.json$//' | sort)
 CAPTURE_CASES=$(case_list capture $CAPTURE_NAMES)
 LOS_SLICE_CASE=$(case_arg case los_run_slice_7)
 LOS_KEYON_CASE=$(case_arg case los_keyon_32)
@@ -152,6 +153,11 @@ LOS_SWITCH_CASES=$(case_list los_switch los_switch_los los_switch_loc)
 LOS_DIAG_CASES="$(case_arg case los_diag_stuck) $(case_arg case2 los_diag_slow)"
 LOS_REFUSED_CASES=$(case_list los_refused $(find dv/tests/cases -name 'refused_los_*.json' -printf '%f\n' | sed 's/\.json$//' | sort))
 REFUSED_CASES="$(case_list refused $REFUSED_NAMES) $(case_arg capture0 capture_ramp)"
+PHASE_SLICE_CASES=$(case_list phase_slice phase_slice_0 phase_slice_5 phase_slice_a phase_slice_3 phase_slice_f)
+PHASE_CASES=$(case_list phase phase_stagger_5 phase_mask_a phase_chain_len_1_f phase_keyon_4_3)
+PHASE_SWEEP_CASES="$(case_arg case phase_sweep_5) $(case_arg case2 phase_sweep_chain_len_1_f)"
+PHASE_DIAG_CASES="$(case_arg case diag_stuck) $(case_arg case2 diag_slow)"
+PHASE_REFUSED_CASES="$(case_list phase_refused $(find dv/tests/cases -name 'refused_phase_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)) $(ate_case ate_basic)"
 
 # name, seed and plusargs of every test
 TESTS=(
@@ -233,14 +239,26 @@ TESTS=(
   "los_abort 97"
   "los_diag 98 $LOS_DIAG_CASES"
   "los_refused 99 $LOS_REFUSED_CASES"
+  "phase_slice 100 $PHASE_SLICE_CASES"
+  "phase_keyon_5 101 $KEYON_CASE"
+  "phase_keyon_a 102 $KEYON_CASE"
+  "phase_keyon_3 103 $KEYON_CASE"
+  "phase_keyon_f 104 $KEYON_CASE"
+  "phase_cases 105 $PHASE_CASES"
+  "phase_abort 106 $PHASE_SWEEP_CASES"
+  "phase_reset 107 $PHASE_SWEEP_CASES"
+  "phase_reset_1 110 $PHASE_SWEEP_CASES +phase_reset_cycles=1"
+  "phase_diag 108 $PHASE_DIAG_CASES"
+  "phase_refused 109 $PHASE_REFUSED_CASES"
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
-# RANDOM_SEEDS, RANDOM_ATE_SEEDS and RANDOM_LOS_SEEDS set how many, and the argument 'random'
-# selects all of them
+# RANDOM_SEEDS, RANDOM_ATE_SEEDS, RANDOM_LOS_SEEDS and RANDOM_PHASE_SEEDS set how many, and the
+# argument 'random' selects all of them
 RANDOM_SEEDS=${RANDOM_SEEDS:-20}
 RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-8}
 RANDOM_LOS_SEEDS=${RANDOM_LOS_SEEDS:-8}
+RANDOM_PHASE_SEEDS=${RANDOM_PHASE_SEEDS:-8}
 random_tests() {
   local kind=$1
   local count=$2
@@ -255,6 +273,7 @@ random_tests() {
 random_tests lbist "$RANDOM_SEEDS"
 random_tests ate "$RANDOM_ATE_SEEDS"
 random_tests los "$RANDOM_LOS_SEEDS"
+random_tests phase "$RANDOM_PHASE_SEEDS"
 
 run_one() {
   local name=$1
@@ -312,7 +331,8 @@ done
 
 # longest cases and tests, started first, and random seeds per generator call
 SLOW_CASES="keyon_32 los_keyon_32 diag_keyon diag_stuck los_diag_stuck los_diag_slow capture_stagger_max"
-SLOW_TESTS="diag_keyon keyon los_keyon same_slice diag_long diag_defects los_diag ate_end_stop net_diag_read ate_end_abort"
+SLOW_TESTS="diag_keyon keyon los_keyon phase_keyon_5 phase_keyon_a phase_keyon_3 phase_keyon_f same_slice"
+SLOW_TESTS+=" diag_long diag_defects los_diag phase_diag ate_end_stop net_diag_read ate_end_abort"
 RANDOM_GROUP=4
 
 # cases of the selected tests, the longest first, while the testbench builds
@@ -329,7 +349,7 @@ for entry in "${LIST[@]}"; do
 done
 : >"$BUILD/logs/case_times.txt"
 {
-  for kind in random_lbist random_ate random_los; do
+  for kind in random_lbist random_ate random_los random_phase; do
     for name in "${!NEEDED[@]}"; do
       [[ ${KIND[$name]:-} == "$kind" ]] && echo "$name"
     done | sort -t_ -k3 -n | xargs -r -n "$RANDOM_GROUP" echo "$kind"

@@ -18,7 +18,15 @@ module wtn_tb_monitor
     input logic       dom_mem_bypass,
     input logic       fault_det,
     input logic       fault_inf,
-    input logic       irq
+    input logic       irq,
+    input logic       psel,
+    input logic       penable,
+    input logic       pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic       pready,
+    input logic       pslverr
 );
 
   // trace word of one edge, values just after it
@@ -76,6 +84,36 @@ module wtn_tb_monitor
   int unsigned pulses_total[4];
   int unsigned phase_errors;
 
+  // CFG_SHIFT.PHASE as written over APB, and its value when the session was accepted.
+  // Tests that write it through the register network report the value with note_phase.
+  localparam logic [11:0] CFG_SHIFT_ADDR = 12'h058;
+  logic [3:0] shift_phase = '0;
+  logic [3:0] session_phase = '0;
+
+  // dom_clk sampled a quarter period after the falling clk_sys edge before each
+  // rising edge, kept beside the trace, so a falling-phase pulse is listed under
+  // the rising edge that ends it
+  logic [3:0] fall_clocks;
+  logic [3:0] fall_trace[$];
+  logic se_cycle;
+
+  // groups pulsing together on one clk_sys edge in shift, counted per group set
+  int unsigned shift_rise_sets[16];
+  int unsigned shift_fall_sets[16];
+  int unsigned edge_kind_errors;
+  int unsigned falling_pulses;
+  longint last_fall_edge;
+
+  always @(posedge clk_sys) begin
+    if (!rst_sys_n) shift_phase <= '0;
+    else if (psel && penable && pready && pwrite && !pslverr && pstrb == 4'hF && paddr == CFG_SHIFT_ADDR)
+      shift_phase <= pwdata[3:0];
+  end
+
+  function automatic void note_phase(logic [3:0] value);
+    shift_phase = value;
+  endfunction
+
   always @(posedge clk_sys) begin
     edge_count <= edge_count + 1;
     accept_sampled <= qaccept_n;
@@ -108,7 +146,10 @@ module wtn_tb_monitor
     else if (!accept_sampled && !owned) begin
       owned = 1;
       owned_edge0 = this_edge;
+      session_phase = shift_phase;
     end
+    if (armed && owned && !ate_session && se_cycle === 1'b1) shift_rise_sets[dom_clk]++;
+    se_cycle = dom_se;
     tester_clock = ate_session && owned && this_edge >= owned_edge0 + 3 && dom_se;
     if (wtn_tb_pkg::armed) check_order(word, this_edge);
     older_word = prior_word;
@@ -116,6 +157,7 @@ module wtn_tb_monitor
     if (armed) begin
       trace.push_back(word);
       port_clocks.push_back(dom_clk_port);
+      fall_trace.push_back(fall_clocks);
       if (!seen_active && active_sampled) begin
         seen_active = 1;
         active_edge = this_edge;
@@ -184,9 +226,20 @@ module wtn_tb_monitor
     end
   end
 
+  always @(negedge clk_sys) begin
+    #(SYS_HALF / 2);
+    fall_clocks = dom_clk;
+    if (armed && owned && !ate_session && se_cycle === 1'b1) shift_fall_sets[dom_clk]++;
+  end
+
   task automatic arm();
     trace.delete();
     port_clocks.delete();
+    fall_trace.delete();
+    shift_rise_sets = '{default: 0};
+    shift_fall_sets = '{default: 0};
+    falling_pulses = 0;
+    last_fall_edge = -1;
     trace_start = edge_count + 1;
     seen_accept = 0;
     seen_end = 0;
@@ -213,6 +266,28 @@ module wtn_tb_monitor
     return port_clocks[edge_number-trace_start];
   endfunction
 
+  // groups whose pulse rose on the falling edge before edge_number
+  function automatic logic [3:0] fall_at(longint unsigned edge_number);
+    if (edge_number < trace_start || edge_number - trace_start >= fall_trace.size()) return 'x;
+    return fall_trace[edge_number-trace_start];
+  endfunction
+
+  // largest flop count clocked on one edge in shift, from the flops of each group
+  function automatic longint unsigned shift_edge_peak(longint unsigned flops[4], output bit seen);
+    longint unsigned peak;
+    longint unsigned sum;
+    peak = 0;
+    seen = 0;
+    for (int set = 1; set < 16; set++) begin
+      if (shift_rise_sets[set] == 0 && shift_fall_sets[set] == 0) continue;
+      seen = 1;
+      sum = 0;
+      for (int g = 0; g < 4; g++) if (set[g]) sum += flops[g];
+      if (sum > peak) peak = sum;
+    end
+    return peak;
+  endfunction
+
   // first edge at or after from where bit b of the trace equals value
   function automatic longint find(int unsigned b, logic value, longint unsigned from);
     for (longint unsigned e = from; e < trace_start + trace.size(); e++) begin
@@ -223,20 +298,59 @@ module wtn_tb_monitor
     return -1;
   endfunction
 
-  // every dom_clk pulse is one whole clk_sys period
-  // a low phase that began before the checks were armed, as at power-up, is not measured
+  // Every dom_clk high phase is half a clk_sys period, so two pulses never
+  // merge. A pulse rises on a rising clk_sys edge, or on a falling one for the
+  // shift of a falling-phase group. Between pulses of the same kind the low phase
+  // is half a period plus whole periods, between a falling-edge and a rising-edge
+  // pulse at least one whole period. A low phase that began before the checks
+  // were armed, as at power-up, is not measured.
   bit [3:0] fall_armed = '0;
+  bit [3:0] rose_on_fall = '0;
+
+  function automatic void kind_error(string message);
+    edge_kind_errors++;
+    fail(message);
+  endfunction
 
   for (genvar g = 0; g < 4; g++) begin : g_phase
     always @(posedge dom_clk[g]) begin
       realtime low;
+      longint unsigned stamp;
+      longint unsigned next_edge;
+      bit on_fall;
+      bit kind_changed;
       rise_time[g] = $realtime;
       pulses_total[g]++;
+      stamp = longint'($realtime);
+      on_fall = (stamp / SYS_HALF) % 2 == 0;
+      kind_changed = on_fall != rose_on_fall[g];
+      rose_on_fall[g] = on_fall;
+      next_edge = edge_count + 1;
       if (wtn_tb_pkg::armed && fall_armed[g] && fall_time[g] > 0) begin
         low = rise_time[g] - fall_time[g];
-        if (low < SYS_HALF || (longint'(low) - SYS_HALF) % SYS_PERIOD != 0) begin
+        if (low < SYS_HALF || (!kind_changed && (longint'(low) - SYS_HALF) % SYS_PERIOD != 0)
+            || (kind_changed && (low < SYS_PERIOD || longint'(low) % SYS_PERIOD != 0))) begin
           phase_errors++;
-          fail($sformatf("dom_clk[%0d] low phase %0t", g, low));
+          fail($sformatf("dom_clk[%0d] low phase %0t before a rise on a %s clk_sys edge", g, low,
+                         on_fall ? "falling" : "rising"));
+        end
+      end
+      if (wtn_tb_pkg::armed) begin
+        if (stamp % SYS_HALF != 0) begin
+          kind_error($sformatf("dom_clk[%0d] rose off the clk_sys edges", g));
+        end else if (on_fall) begin
+          falling_pulses++;
+          last_fall_edge = longint'(next_edge);
+          // a system reset ends the session at once, and its last shift pulses may still come
+          if (!((owned || reset_window) && !ate_session && session_phase[g] && se_cycle === 1'b1))
+            kind_error($sformatf("dom_clk[%0d] rose on a falling clk_sys edge before edge %0d outside a falling-phase shift (PHASE 0x%0h, dom_se %b)",
+                                 g, next_edge, session_phase, se_cycle));
+          else if (reset_window && next_edge > reset_first + 2)
+            kind_error($sformatf("dom_clk[%0d] falling-phase pulse ending at reset edge %0d", g,
+                                 next_edge - reset_first));
+        end else if (owned && !ate_session && session_phase[g] && se_cycle === 1'b1) begin
+          kind_error($sformatf("dom_clk[%0d] shift pulse on the rising edge %0d in a falling-phase session", g,
+                               next_edge));
         end
       end
     end
@@ -327,8 +441,36 @@ module wtn_tb_monitor
     return x0 + K_EXIT_FIXED + cfg.reset_hold;
   endfunction
 
-  // expected port values after edge e of the session, edge 0 at the accept
+  // whether the timeline gives a shift pulse at edge e, the exit's x0 included
+  function automatic bit shift_edge(session_cfg_t cfg, int unsigned slices, longint e, longint x0);
+    longint span;
+    longint slice_len;
+    longint k;
+    longint rel;
+    if (e < 6 || e > x0) return 0;
+    span = cfg.chain_len + lbist_window(cfg);
+    slice_len = longint'(slice_length(cfg));
+    k = (e - 5) / slice_len;
+    rel = e - 5 - k * slice_len;
+    if (k >= slices || rel < 1) return 0;
+    return (rel - 1) / span <= cfg.pats && (rel - 1) % span < cfg.chain_len;
+  endfunction
+
+  // groups whose shift pulse for edge e rises on the falling edge before it
+  function automatic logic [3:0] expected_fall(session_cfg_t cfg, int unsigned slices, longint e, longint x0);
+    return shift_edge(cfg, slices, e, x0) ? 4'(cfg.phase) : 4'h0;
+  endfunction
+
+  // expected port values after edge e of the session, edge 0 at the accept;
+  // dom_clk holds the pulses that rise on edge e itself
   function automatic logic [9:0] expected(session_cfg_t cfg, int unsigned slices, longint e, longint x0);
+    logic [9:0] word;
+    word = timeline_word(cfg, slices, e, x0);
+    word[3:0] &= ~expected_fall(cfg, slices, e, x0);
+    return word;
+  endfunction
+
+  function automatic logic [9:0] timeline_word(session_cfg_t cfg, int unsigned slices, longint e, longint x0);
     logic [9:0] word;
     longint c;
     longint p;
@@ -395,12 +537,19 @@ module wtn_tb_monitor
     longint last;
     logic [9:0] seen;
     logic [9:0] want;
+    logic [3:0] seen_fall;
+    logic [3:0] want_fall;
     logic [15:0] word;
     longint index;
     mismatches = 0;
     if (!seen_accept || !seen_end) begin
       fail($sformatf("%s: no session seen at the ports", what));
       return 1;
+    end
+    if (session_phase != 4'(cfg.phase)) begin
+      fail($sformatf("%s: CFG_SHIFT.PHASE 0x%0h at the accept, the test expects 0x%0h", what, session_phase,
+                     cfg.phase));
+      mismatches++;
     end
     last = exit_end_edge(cfg, x0) + 4;
     for (longint e = -4; e <= last; e++) begin
@@ -409,12 +558,14 @@ module wtn_tb_monitor
       word = trace[index];
       seen = word[9:0];
       want = expected(cfg, slices, e, x0);
-      if (seen != want) begin
+      seen_fall = fall_trace[index];
+      want_fall = expected_fall(cfg, slices, e, x0);
+      if (seen != want || seen_fall !== want_fall) begin
         mismatches++;
         if (mismatches <= 8)
-          fail($sformatf("%s: edge %0d: test %b bypass %b hold %b iso %b rst_n %b se %b clk %b, expected test %b bypass %b hold %b iso %b rst_n %b se %b clk %b",
-                         what, e, seen[9], seen[8], seen[7], seen[6], seen[5], seen[4], seen[3:0],
-                         want[9], want[8], want[7], want[6], want[5], want[4], want[3:0]));
+          fail($sformatf("%s: edge %0d: test %b bypass %b hold %b iso %b rst_n %b se %b clk %b falling %b, expected test %b bypass %b hold %b iso %b rst_n %b se %b clk %b falling %b",
+                         what, e, seen[9], seen[8], seen[7], seen[6], seen[5], seen[4], seen[3:0], seen_fall,
+                         want[9], want[8], want[7], want[6], want[5], want[4], want[3:0], want_fall));
       end
     end
     tb_log::checks++;
@@ -455,12 +606,12 @@ module wtn_tb_monitor
       seen = {word[9:4], clocks};
       want = expected(cfg, 1, e - x0 + 3, 3);
       if (e == x0) want[3:0] = clocks;
-      if (seen != want) begin
+      if (seen != want || (e > x0 && fall_at(e) !== 4'h0)) begin
         mismatches++;
         if (mismatches <= 6)
-          fail($sformatf("%s: exit edge x0 + %0d: test %b bypass %b hold %b iso %b rst_n %b se %b clk %b, expected test %b bypass %b hold %b iso %b rst_n %b se %b clk %b",
-                         what, e - x0, seen[9], seen[8], seen[7], seen[6], seen[5], seen[4], seen[3:0], want[9],
-                         want[8], want[7], want[6], want[5], want[4], want[3:0]));
+          fail($sformatf("%s: exit edge x0 + %0d: test %b bypass %b hold %b iso %b rst_n %b se %b clk %b falling %b, expected test %b bypass %b hold %b iso %b rst_n %b se %b clk %b",
+                         what, e - x0, seen[9], seen[8], seen[7], seen[6], seen[5], seen[4], seen[3:0], fall_at(e),
+                         want[9], want[8], want[7], want[6], want[5], want[4], want[3:0]));
       end
       if (e > x0 && e <= iso_off && !prior[T_RST] && !prior[T_SE] && prior[T_ISO])
         for (int g = 0; g < 4; g++) pulses[g] += clocks[g];

@@ -20,6 +20,7 @@
   localparam logic [11:0] A_MISR_LO = 12'h04C;
   localparam logic [11:0] A_MISR_HI = 12'h050;
   localparam logic [11:0] A_COMP_STATUS = 12'h054;
+  localparam logic [11:0] A_CFG_SHIFT = 12'h058;
   localparam logic [11:0] A_DIAG_DATA = 12'h060;
   localparam logic [11:0] A_ATE_MASK = 12'h080;
 
@@ -119,6 +120,7 @@
     reg_write(A_CFG_OTP_BASE, cfg.otp_base);
     reg_write(A_CFG_OTP, otp_word(cfg));
     reg_write(A_CFG_DIAG, 32'(cfg.diag_enable));
+    if (u_mon.shift_phase != 4'(cfg.phase)) reg_write(A_CFG_SHIFT, 32'(cfg.phase & 15));
   endtask
 
   // resets
@@ -238,8 +240,10 @@
     ok = case_loaded;
   endtask
 
+  // a case without CFG_SHIFT is one of PHASE 0
   task automatic apply_case_regs();
     foreach (case_regs[addr]) reg_write(addr, case_regs[addr]);
+    if (!case_regs.exists(A_CFG_SHIFT) && u_mon.shift_phase != 0) reg_write(A_CFG_SHIFT, 32'h0);
   endtask
 
   // session end and its measured length

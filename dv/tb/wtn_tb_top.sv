@@ -246,7 +246,15 @@ module wtn_tb_top;
       .dom_mem_bypass(dom_mem_bypass),
       .fault_det     (fault_det),
       .fault_inf     (fault_inf),
-      .irq           (irq)
+      .irq           (irq),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pready        (pready),
+      .pslverr       (pslverr)
   );
 
   // a CMD write queued behind a network command may wait for both answers

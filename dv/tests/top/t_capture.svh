@@ -74,6 +74,7 @@
     cfg.otp_retries = word[3:0];
     cfg.pready_timeout = word[15:8];
     cfg.diag_enable = case_regs[A_CFG_DIAG][0];
+    if (case_regs.exists(A_CFG_SHIFT)) cfg.phase = case_regs[A_CFG_SHIFT][3:0];
   endtask
 
   task automatic open_model_case(input string dir, output bit ok);

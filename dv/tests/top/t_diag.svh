@@ -54,6 +54,7 @@
       A_CFG_OTP_BASE: return cfg.otp_base;
       A_CFG_OTP: return otp_word(cfg);
       A_CFG_DIAG: return 32'(cfg.diag_enable);
+      A_CFG_SHIFT: return 32'(cfg.phase);
       default: return 32'hDEAD_0000 | 32'(addr);
     endcase
   endfunction

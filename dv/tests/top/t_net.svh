@@ -228,6 +228,7 @@
         '{1, A_IRQ_EN, 32'h7},
         '{2, A_DIAG_ROW, 32'hFF},
         '{3, A_CFG_CAPTURE, 32'h003F_FFFF},
+        '{3, A_CFG_SHIFT, 32'h0000_000F},
         '{3, A_ATE_MASK + 12'h0, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h4, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h8, 32'hFFFF_FFFF},
@@ -303,6 +304,18 @@
       end
     end
 
+    // CFG_SHIFT is reached through SIB3 alone
+    foreach (outside[s]) begin
+      if (s == 1 || s == 3) continue;
+      u_apb.read(A_CFG_SHIFT, prior, error);
+      net_write(s, A_CFG_SHIFT, ~prior, error);
+      check(error, $sformatf("SIB%0d: write to CFG_SHIFT outside the segment answers ERR", s));
+      u_apb.read(A_CFG_SHIFT, value, error);
+      check_eq(value, prior, $sformatf("SIB%0d: CFG_SHIFT unchanged by a write outside the segment", s));
+      net_read(s, A_CFG_SHIFT, value, error);
+      check(error, $sformatf("SIB%0d: read of CFG_SHIFT outside the segment answers ERR", s));
+    end
+
     // every segment in one transfer, taken in SIB order
     reg_write(A_ATE_MASK + 12'h4, 32'h0);
     foreach (net_in[s]) net_in[s] = seg_word(0, NET_NOP, 0);
@@ -353,6 +366,8 @@
     check(error, "SIB3: ATE_MASK0 write while busy answers ERR");
     net_write(3, A_CFG_CAPTURE, 32'h1111, error);
     check(error, "SIB3: CFG_CAPTURE write while busy answers ERR");
+    net_write(3, A_CFG_SHIFT, 32'h5, error);
+    check(error, "SIB3: CFG_SHIFT write while busy answers ERR");
     net_read(2, A_DIAG_DATA, value, error);
     check(error, "SIB2: DIAG_DATA0 read while busy answers ERR");
     reg_read(A_CFG_SESSION, value);
@@ -361,6 +376,8 @@
     check_eq(value, capture_word(cfg), "CFG_CAPTURE unchanged by the refused write");
     reg_read(A_ATE_MASK, value);
     check_eq(value, mask_before, "ATE_MASK0 unchanged by the refused write");
+    reg_read(A_CFG_SHIFT, value);
+    check_eq(value, cfg.phase, "CFG_SHIFT unchanged by the refused write");
     wait_done(longint'(predict(cfg, 1)) + 100000);
     u_mon.disarm();
     check_cycles(longint'(predict(cfg, 1)), "network RUN_SLICE 7");

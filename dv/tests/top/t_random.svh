@@ -123,6 +123,7 @@
     cfg.otp_retries = word[3:0];
     cfg.pready_timeout = word[15:8];
     cfg.diag_enable = case_regs[A_CFG_DIAG][0];
+    if (case_regs.exists(A_CFG_SHIFT)) cfg.phase = case_regs[A_CFG_SHIFT][3:0];
     return cfg;
   endfunction
 
@@ -484,6 +485,10 @@
     check_eq(value, RANDOM_RESET_CFG_SESSION, {what, ": CFG_SESSION after the reset"});
     reg_read(A_CFG_QCH, value);
     check_eq(value, RANDOM_RESET_CFG_QCH, {what, ": CFG_QCH after the reset"});
+    if (case_regs.exists(A_CFG_SHIFT)) begin
+      reg_read(A_CFG_SHIFT, value);
+      check_eq(value, 0, {what, ": CFG_SHIFT after the reset"});
+    end
     foreach (cleared[n]) begin
       reg_read(cleared[n], value);
       check_eq(value, 0, $sformatf("%s: register 0x%03h after the reset", what, cleared[n]));

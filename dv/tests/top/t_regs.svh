@@ -27,6 +27,7 @@
         '{A_DIAG_ROW, 32'h0, 32'hFF, 0},
         '{A_MISR_LO, 32'h0, 32'h0, 1},
         '{A_MISR_HI, 32'h0, 32'h0, 1},
+        '{A_CFG_SHIFT, 32'h0, 32'hF, 0},
         '{A_DIAG_DATA + 12'h0, 32'h0, 32'h0, 1},
         '{A_DIAG_DATA + 12'h4, 32'h0, 32'h0, 1},
         '{A_DIAG_DATA + 12'h8, 32'h0, 32'h0, 1},
@@ -101,7 +102,7 @@
     end
 
     // unmapped addresses
-    unmapped = '{12'h058, 12'h05C, 12'h074, 12'h078, 12'h07C, 12'h094, 12'h098, 12'h100, 12'h400, 12'hFFC};
+    unmapped = '{12'h05C, 12'h074, 12'h078, 12'h07C, 12'h094, 12'h098, 12'h100, 12'h400, 12'hFFC};
     foreach (unmapped[n]) begin
       u_apb.read(unmapped[n], value, error);
       check(error, $sformatf("read of unmapped 0x%03h refused", unmapped[n]));
@@ -146,6 +147,8 @@
     check(error, "CFG_CAPTURE write while busy refused");
     u_apb.write(A_ATE_MASK, 32'h1, error);
     check(error, "ATE_MASK write while busy refused");
+    u_apb.write(A_CFG_SHIFT, 32'h5, error);
+    check(error, "CFG_SHIFT write while busy refused");
     u_apb.read(A_DIAG_DATA, value, error);
     check(error, "DIAG_DATA read while busy refused");
     u_apb.write(A_CMD, cmd_word(OP_RUN, 0), error);
@@ -158,6 +161,8 @@
     check_eq(value, session_word(cfg), "CFG_SESSION unchanged");
     reg_read(A_CFG_CAPTURE, value);
     check_eq(value, capture_word(cfg), "CFG_CAPTURE unchanged");
+    reg_read(A_CFG_SHIFT, value);
+    check_eq(value, cfg.phase, "CFG_SHIFT unchanged");
     wait_done(longint'(predict(cfg, 2)) + 1000);
     u_mon.disarm();
     check_cycles(longint'(predict(cfg, 2)), "session with refused writes");

@@ -86,6 +86,7 @@
   `include "t_mutant_cmd.svh"
   `include "t_random.svh"
   `include "t_los.svh"
+  `include "t_phase.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -179,6 +180,17 @@
   `WTN_TEST(los_abort, t_los_abort())
   `WTN_TEST(los_diag, t_los_diag())
   `WTN_TEST(los_refused, t_los_refused())
+  `WTN_TEST(phase_slice, t_phase_slice())
+  `WTN_TEST(phase_keyon_5, t_phase_keyon())
+  `WTN_TEST(phase_keyon_a, t_phase_keyon())
+  `WTN_TEST(phase_keyon_3, t_phase_keyon())
+  `WTN_TEST(phase_keyon_f, t_phase_keyon())
+  `WTN_TEST(phase_cases, t_phase_cases())
+  `WTN_TEST(phase_abort, t_phase_abort())
+  `WTN_TEST(phase_reset, t_phase_reset())
+  `WTN_TEST(phase_reset_1, t_phase_reset())
+  `WTN_TEST(phase_diag, t_phase_diag())
+  `WTN_TEST(phase_refused, t_phase_refused())
 
   // constrained-random sessions, one test name per seed
   initial begin
@@ -192,6 +204,10 @@
       t_random_ate();
       finish_test();
     end else if (test_name.len() > 11 && test_name.substr(0, 10) == "random_los_") begin
+      test_claimed = 1;
+      t_random_lbist();
+      finish_test();
+    end else if (test_name.len() > 13 && test_name.substr(0, 12) == "random_phase_") begin
       test_claimed = 1;
       t_random_lbist();
       finish_test();
