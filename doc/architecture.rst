@@ -76,7 +76,9 @@ wtn_cmp     tester    Pattern mask word, static ATE mask and the 160-to-8 XOR co
 The wrappers are wtn_sync (level synchronizer), wtn_sync_pulse (toggle pulse
 synchronizer), wtn_sync_handshake (request and acknowledge with a held data
 word), wtn_rst_sync (reset synchronizer), wtn_clk_gate (latch-based clock gate,
-sg13g2_slgcp_1 on IHP SG13G2), wtn_clk_mux (glitch-free two-clock mux) and
+sg13g2_slgcp_1 on IHP SG13G2), wtn_clk_gate_fall (the same gate on the
+inverted clock, sg13g2_inv_1 and sg13g2_slgcp_1), wtn_clk_or (clock merge,
+sg13g2_or2_1), wtn_clk_mux (glitch-free two-clock mux) and
 wtn_ram_1p (single-port RAM, IHP RM_IHPSG13_1P_256x64 macros in synthesis). The
 bound checker of each unit is wtn_<unit>_chk in rtl/chk.
 
@@ -377,6 +379,23 @@ wtn_seq_predict, which refuses LAUNCH with STAGGER.
 The abort path needs nothing new. x0 clears dom_se and stops the clock
 controller in the same cycle as in LOC, so a capture pulse is issued only when
 x0 is later than the launch edge, and a pulse once enabled completes.
+
+Staggered shift
+---------------
+
+Each group clock is the OR of two latch-based gates: the release 1.0 gate on the
+mux clock, whose enable is registered on the rising clk_sys edge, and a gate on
+the inverted mux clock, whose enable is registered on the falling edge. The
+falling enable of a shift is the same request that sets the rising enable, taken
+half a period into the cycle, so a falling-phase group pulses half a period
+before the rising-phase groups and the sequencer's windows, counters and PREDICT
+stay as they are. The gap of one whole period between a falling and a rising
+pulse of a group is kept by an interlock in wtn_occ, not by the sequencer's
+window spacing, so it holds at an exit, an abort and a system reset whatever
+the phase. wtn_misr samples the chains of falling-phase groups on the falling
+edge and takes the sample into its scan-out register on the next rising edge,
+so the MISR, the capture buffer and the diagnosis see the same data for every
+PHASE. The refusals are in wtn_seq_predict (with LAUNCH) and wtn_seq_cmd (ATE).
 
 Changes to the plan
 -------------------

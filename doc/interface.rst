@@ -145,6 +145,7 @@ Offset       Name            Access  Reset         Description
 0x04C        MISR_LO         RO      0x0000_0000   MISR bits [31:0], live.
 0x050        MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
 0x054        COMP_STATUS     RO      0x0000_1700   ATE compression status.
+0x058        CFG_SHIFT       RW      0x0000_0000   Shift edge of each clock group.
 0x060-0x070  DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
 0x080-0x090  ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
 ===========  ==============  ======  ============  ============================================
@@ -181,6 +182,26 @@ LAUNCH selects the launch of LBIST sessions. In LOS every unmasked group takes
 one capture pulse one period after the last shift (see Timeline), and PULSES
 and STAGGER do not set the train. The PULSES fields are checked at RUN whatever
 LAUNCH holds. ATE sessions are always launch-on-capture and refuse LAUNCH = 1.
+
+CFG_SHIFT
+^^^^^^^^^
+
+=======  ============  ==========================================================
+Bits     Field         Description
+=======  ============  ==========================================================
+[3:0]    PHASE         Bit g set: group g shifts on the falling clk_sys edge in
+                       LBIST sessions. Reset 0.
+=======  ============  ==========================================================
+
+PHASE staggers the shift of the clock groups to lower the supply droop of 24,000
+flops switching on one edge. A group with its PHASE bit set shifts on the falling
+clk_sys edge half a period before each rising shift edge of the other groups
+(see Staggered shift). Capture pulses, functional clocks and ATE sessions stay
+on rising edges. PHASE does not change PREDICT, the signatures or the OTP
+records. PHASE other than 0 is refused at RUN together with LAUNCH = 1, and
+at an ATE start. CFG_SHIFT is written like the other CFG registers and is
+reached through the capture and X configuration segment of the register
+network.
 
 CFG_QCH
 ^^^^^^^
@@ -354,6 +375,9 @@ A configuration is invalid when any of these holds:
 * A PULSES field is 0 or above 4, or GROUP_MASK is 0xF.
 * LAUNCH and STAGGER are both 1. Staggered groups cannot all launch on the one
   last shift edge.
+* LAUNCH is 1 and PHASE is not 0. A falling-phase group's last shift would come
+  half a period before the launch edge, so launch and capture would not be one
+  period apart.
 * RESET_HOLD, CFG_QTIMEOUT or PREADY_TIMEOUT is 0.
 * KEYON with SLICES above 1 and a slice length (P+1)C + PW + 4 below the
   prefetch budget (RETRIES+1) x 11 x (PREADY_TIMEOUT+2) + 16, with RETRIES and
@@ -448,6 +472,46 @@ shift. The block's constraints time dom_se as a single-cycle output against
 every dom_clk port, in LOC and LOS alike, with no multicycle exception. The
 domain's scan-enable tree is the integrator's to time. A domain whose tree
 cannot meet one period may not set LAUNCH.
+
+Staggered shift
+^^^^^^^^^^^^^^^
+
+Every edge of the timeline is a rising clk_sys edge. In an LBIST session a group
+with PHASE_g = 1 (a falling-phase group) takes each of its shift pulses on the
+falling clk_sys edge half a period before the rising edge that the timeline gives
+for the shift, so its dom_clk rises at the falling edge and falls at that rising
+edge. Every other pulse of the group is on a rising edge, as for a group with
+PHASE_g = 0: capture pulses, functional pulses, the exit and the abort path.
+Between a falling-phase pulse and a rising-phase pulse of one group, in either
+order, dom_clk stays low for at least one whole clk_sys period, so no dom_clk
+high or low phase is shorter than half a period and no two pulses merge. A shift
+edge x0 of an exit or abort still takes its pulse, on the falling edge before x0
+for a falling-phase group. At a system reset no falling-phase pulse ends after
+edge e1 + 2, where e1 is the first clk_sys edge that samples rst_sys_n low (see
+Resets), and the free-running pulses start at edge e1 + 3, as with PHASE = 0.
+
+Shift j of a falling-phase group samples the same dom_si value as shift j of a
+rising-phase group. dom_si changes on rising edges, so for a falling-phase group
+it is a half-period path from the block's scan-in register to the domain. The
+block samples dom_so of a falling-phase group on the falling clk_sys edge at
+which the group's shift pulse rises, before that shift changes it, and registers
+the sample again on the next rising edge, so every chain's unload reaches the
+MISR in the same cycle as with PHASE = 0. The signatures, PREDICT, the diagnosis
+and the OTP records are therefore the same for every PHASE. dom_se has two and a
+half cycles from its rise to a falling-phase group's first shift, and its fall
+comes half a period after that group's last shift.
+
+Staggered-shift integration rule. Chains 40g to 40g+39 lie wholly in clock group
+g: every flop of such a chain is clocked by dom_clk[g], and no chain passes from
+one group into another. A chain crossing groups of different PHASE would advance
+two cells or none at the crossing. A domain that breaks the rule may not set
+PHASE. The domain's path from dom_si to a falling-phase group's first cells is a
+half-period path. The path from the group's last cells to dom_so keeps a whole
+period, because the block samples it on the next falling edge. The block's
+constraints time both against the falling edge at the dom_clk port of the group,
+and leave the domain 30 % of the path's period outside the block, as they do for
+every other port: 2.3 ns of the half period on dom_si and 4.7 ns on dom_so at
+64 MHz.
 
 The exit starts at edge x0, which is the boundary after the last slice for an
 undisturbed session:
@@ -715,7 +779,9 @@ a start request. It is refused, with COMP_STATUS.REFUSED set, while STATUS.BUSY
 or STATUS.DIAG_PENDING is set, during the reset lockout, while an OTP transfer
 is open, when CHAIN_LEN is 0 or above 150 or PATTERNS is 0, when a PULSES field of
 CFG_CAPTURE is 0 or above 4, when CFG_CAPTURE.LAUNCH is 1, because the tester
-shift clock cannot launch at speed across a clock-mux switch, and when K is
+shift clock cannot launch at speed across a clock-mux switch, when
+CFG_SHIFT.PHASE is not 0, because a tester clock parked low would hold the
+output of an inverted group gate high, and when K is
 below K_MIN, which also sets COMP_STATUS.K_SMALL. GROUP_MASK 0xF is accepted in an ATE session, whose capture
 windows then carry no pulse. A refusal changes nothing else.
 
@@ -890,7 +956,7 @@ SIB    Segment              Addresses
 0      Session control      CFG_SESSION to CMD (0x004 to 0x020)
 1      Status               STATUS to COMP_STATUS (0x024 to 0x054)
 2      Diagnosis            DIAG, DIAG_ROW, DIAG_DATA0-4
-3      Capture and X        CFG_CAPTURE and ATE_MASK0-4
+3      Capture and X        CFG_CAPTURE, CFG_SHIFT and ATE_MASK0-4
 =====  ===================  ====================================================
 
 APB and the network write one register file. When both write one register in

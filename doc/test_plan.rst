@@ -24,10 +24,17 @@ reference model   make test-model             CRC vectors, PRPG and MISR propert
                                               scan netlist against the scan-in stream, LOS
                                               responses against single-pulse LOC captures, the
                                               slow defect at the launch, a small LOS case.
+                                              Staggered shift: CFG_SHIFT word, refusal with
+                                              LAUNCH, expectations equal for PHASE 0 and 0xF,
+                                              the chain-to-group rule on both netlists (each
+                                              chain traced from dom_si to dom_so) with a planted
+                                              crossing and a planted clock move that must fail,
+                                              flops per group, the random_phase aims.
 ATE model         make test-ate-model         Decompressor against a bit-serial LFSR, seed solver
                                               against the GF(2) rank, compactor modes, framing
                                               edge by edge, mask words against X on ate_so, the
-                                              encoding figure.
+                                              encoding figure. An ATE start with PHASE set is
+                                              refused with K_SMALL from K alone.
 core under test   make test-cut               The core under test's RTL against kyupy on its
                                               netlist, 1,536 random patterns in six capture
                                               configurations.
@@ -42,7 +49,15 @@ wtn_occ           make test-unit-occ          Pulses per group, phases, trains, 
                                               every group mask (los_mask_sweep), stop at a to
                                               a+3 (los_stop), windows back to back at the LOS
                                               spacing (los_back_to_back), LOC and LOS trains
-                                              alternated (los_alternate).
+                                              alternated (los_alternate). Staggered shift, every
+                                              dom_clk edge timed on both clk_sys edges: PHASE
+                                              0x0, 0x5, 0xA, 0x3 and 0xF (phase_windows), LOC
+                                              trains after falling-phase shift (phase_capture),
+                                              x0 at every cycle of three windows with PHASE 0x5
+                                              (phase_stop), a system reset at the same places
+                                              (phase_reset), PHASE written while idle
+                                              (phase_change), and random cycles outside the
+                                              sequencer's contract (phase_interlock).
 wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl against the edge-exact
                                               timeline, PREDICT, refusals, aborts, Q-Channel.
                                               Launch-on-shift: windows and PREDICT at C 1 and
@@ -55,11 +70,24 @@ wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl agai
                                               and LOC sessions alternated with an ATE session
                                               between (los_loc_switch), and the session, abort,
                                               wake, OTP and diagnosis tests with LAUNCH set.
+                                              Staggered shift: LAUNCH with every PHASE refused
+                                              with ERR = CFG, PHASE with LOC and STAGGER
+                                              accepted (phase_refuse), ATE starts with PHASE
+                                              refused at, below and above K_MIN
+                                              (phase_ate_refuse), PREDICT and the timeline
+                                              unchanged (phase_session, phase_full_slice).
 wtn_gold          make test-unit-gold         Record order and addresses, CRC, retries, PREADY
                                               timeout, prefetch and interval budgets.
 wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an independent MISR,
                                               compactor and PRPG: signatures, masks, final and
-                                              interval compares and their timing.
+                                              interval compares and their timing. With PHASE
+                                              0x0, 0x5, 0xA and 0xF the bench changes dom_so
+                                              of falling-phase groups at falling edges, and
+                                              in half the slices lets rising-phase groups
+                                              settle only after the falling edge
+                                              (phase_0, phase_5, phase_a, phase_f). PHASE
+                                              changed between slices (phase_switch) and a
+                                              reset mid-slice (phase_reset).
 handshake         make test-unit-sync         Traffic, source reset at every offset, source held
                                               in asynchronous reset with no clock, destination
                                               resets with words in flight, pulse events in the
@@ -754,6 +782,14 @@ wtn_fv_occ switch      Every dom_clk level lasts at least    clk_sys half period
                                                              at power-up only.
 wtn_fv_occ             As above.                             As above, tester reset free.       proved
 switch_tester_reset
+wtn_fv_occ phase       The rising and falling gates of a     clk_sys half period 2 steps.       proved
+                       group never both hold 1, at least     PHASE may change at any clk_sys
+                       one whole clk_sys period low lies     edge. Stop, func, shift, capture,
+                       between a pulse of one gate and a     the tester select and the system
+                       pulse of the other (a_gates_apart,    reset free.
+                       a_fall_after_rise,
+                       a_rise_after_fall), and every level
+                       lasts at least a half period.
 wtn_fv_qch prove       qreq_n never rises before an answer   wtn_qch with wtn_xctl. A           proved
                        was seen at the port and never falls  Q-Channel device that is reset
                        while qaccept_n is low or qdeny is    with rst_sys_n, which is held low
@@ -775,10 +811,10 @@ wtn_fv_seq_abort bmc   An APB ABORT releases isolation no    wtn_seq, wtn_qch an
                                                              between launch and capture) are
                                                              reached at steps 48 and 49.
 wtn_fv_mask            Two wtn_misr copies behind one        Mask loads, unload and boundary    proved
-                       wtn_xctl, whose dom_so differ only    strobes and reset free.
-                       on chains the current chain mask
-                       excludes, have equal compactor
-                       output, capture-buffer feed,
+                       wtn_xctl, whose dom_so differ only    strobes and reset free. Both clk
+                       on chains the current chain mask      edges, every input but the
+                       excludes, have equal compactor        scan-out words changes only at a
+                       output, capture-buffer feed,          rising edge, PHASE free.
                        signature and compare results.
 =====================  ====================================  =================================  ==========
 
@@ -793,7 +829,7 @@ simulation twins bound time in cycles of one clock rather than in solver
 steps, and the pulse twin works at its ports, so it cannot tell a pulse from
 an event lost at a reset that it replaces.
 
-The proofs wtn_fv_occ train, wtn_fv_qch, wtn_fv_seq_abort and wtn_fv_mask have
+The proofs wtn_fv_occ train, wtn_fv_qch and wtn_fv_seq_abort have
 one clock, so a step there is one clk_sys edge. wtn_fv_occ train replaces the
 gates and the mux by stand-ins in dv/formal/wtn_fv_occ_gate.sv, so dom_clk
 holds the enables that the next clk_sys edge pulses, and the switch tasks check
@@ -855,6 +891,9 @@ wtn_fv_occ train       masked groups kept on                       a_train_pulse
 wtn_fv_occ train       stop strobe ignored by the group enables    a_train_pulse
 wtn_fv_occ train       stagger offset counts masked groups         a_train_pulse
 wtn_fv_occ train       LOS train end 0                             a_train_pulse, a_los_capture
+wtn_fv_occ phase       falling enable without the interlock        a_fall_after_rise
+wtn_fv_occ phase       falling enable while the mux is switched    a_gates_apart
+wtn_fv_mask            falling samples bypassing the chain mask    fails at step 7
 wtn_fv_occ train       LOS branch never taken                      a_train_pulse, a_los_capture
 wtn_fv_occ train       LOS train length from the LOC train_length  a_los_done
 wtn_fv_occ switch      clk_sys gate kept open while on clk_tst     a_level_length
@@ -994,6 +1033,15 @@ which restores the old line, is killed by reset_short, so row 79 has no new
 row. Rows 48 and 55 each widen a generate loop by one pass, which selects past
 the end of a vector (row 55 only where WTN_IHP_MACROS is defined), and
 Verilator -Wall rejects that, so their mutants do not build.
+
+The staggered-shift lines got rows 105 to 119 and 121 from the 'new' command.
+Two rows it drew left at once: row 112 widens the generate loop of the falling
+enables by one pass, which slang rejects as an index past the end of a vector,
+and row 120 sets the test enable of the kit's gate cell, on a line that only
+the WTN_IHP_MACROS netlist has and that only make gl simulates. Row 105 widens
+a loop whose extra pass writes past the end of the chain vector and is proved
+equivalent by eqy. The other rows are killed by the occ, misr, seq and tap
+unit tests named with them.
 
 make mutants builds each mutant copy without coverage counting, through ccache
 and with the C++ compiled at -O0 (MUTANT_OPT_FAST), and runs MUTANT_WORKERS rows

@@ -3,7 +3,8 @@
 Watton-LBIST is an in-field logic BIST and scan-compression subsystem for one
 digital domain of a radar transceiver. It drives 160 scan chains of up to 150
 flops from a 64-bit PRPG with phase shifter, compacts them into a 64-bit MISR,
-clocks launch-on-capture or launch-on-shift through four capture groups, and runs LBIST sessions
+clocks launch-on-capture or launch-on-shift through four capture groups, shifts
+the groups on either clk_sys edge to halve the supply droop, and runs LBIST sessions
 that are sliced, aborted and timed to the cycle. A tester reaches the same
 chains through 8 ATE channels with 20x compression, and a failing slice is
 rerun by itself to locate its first failing interval. The RTL is SystemVerilog
@@ -51,7 +52,7 @@ written by hand. The specification is doc/interface.rst.
 | TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
-| Staggered chain-group shift (second release) | not built |
+| Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
 | Per-slice control and observation test points (second release) | not built |
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
