@@ -55,6 +55,12 @@ if stale "$los_dir/expect.txt" dv/gl/gl_los.json; then
     fail "LOS model case failed, see $work/los_case.log"
 fi
 
+phase_dir=$work/phase_case
+if stale "$phase_dir/expect.txt" dv/gl/gl_phase.json; then
+  python3 dv/model/gen_case.py dv/gl/gl_phase.json "$phase_dir" >"$work/phase_case.log" 2>&1 ||
+    fail "staggered-shift model case failed, see $work/phase_case.log"
+fi
+
 ate_dir=$work/ate_case
 if stale "$ate_dir/ate_stream.txt" dv/gl/gl_ate.json; then
   python3 dv/model/gen_ate_case.py dv/gl/gl_ate.json "$ate_dir" >"$work/ate_case.log" 2>&1 ||
@@ -75,5 +81,6 @@ if grep -Ei 'port .* (expects|got)|padding|pruning' "$work/build.log"; then
   fail "port width mismatch"
 fi
 
-vvp -n "$work/wtn_gl_tb.vvp" "+case=$case_dir" "+ate_case=$ate_dir" "+los_case=$los_dir" | tee "$work/run.log"
+vvp -n "$work/wtn_gl_tb.vvp" "+case=$case_dir" "+ate_case=$ate_dir" "+los_case=$los_dir" \
+  "+phase_case=$phase_dir" | tee "$work/run.log"
 grep -q '^[0-9]* passed, 0 failed$' "$work/run.log"

@@ -503,6 +503,15 @@ module wtn_gl_tb;
     end else begin
       check("no +los_case given: the LOS session did not run", 1'b0);
     end
+    next_phase("staggered-shift session");
+
+    if ($value$plusargs("phase_case=%s", case_dir)) begin
+      apb_write(ADDR_IRQ_STATUS, 32'h7, read_error);
+      check("IRQ_STATUS cleared", !read_error && irq === 1'b0);
+      run_slice_case();
+    end else begin
+      check("no +phase_case given: the staggered-shift session did not run", 1'b0);
+    end
     settle(KNOWN_CYCLES);
     next_phase("end");
     watching = 1'b0;
