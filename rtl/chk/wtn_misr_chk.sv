@@ -136,9 +136,10 @@ module wtn_misr_chk
   a_interval_fail_qualified :
   assert property (interval_fail |-> interval_done);
 
-  // capture feed: the word of each misr step, one cycle after its unload strobe
+  // capture feed: the word of each misr step, one cycle after its unload strobe, unless a reset
+  // of one cycle cleared it
   a_capture_timing :
-  assert property (capture_valid == $past(unload));
+  assert property (!$past(rst) |-> capture_valid == $past(unload));
 
   a_capture_data :
   assert property (capture_valid |-> capture_data == so_reg && (capture_data & chain_mask) == '0);
