@@ -379,8 +379,11 @@ each failing case, its severity, the fix and the test or run that covers it.
      - Integration rule: chains 40g to 40g+39 lie wholly in group g. The model
        checks the core under test's netlist against it, and each chain's unload
        is sampled on its group's edge.
-     - Staggered shift is not built. Planned: the model's check of the netlist's
-       chain-to-group map, and identical signatures for every PHASE.
+     - make test-model: the chain-to-group check of both core-under-test
+       netlists, which fails on a planted crossing. make test-top: phase_slice
+       and phase_keyon_* give identical signatures, equal to the OTP golden,
+       for PHASE 0x0, 0x5, 0xA, 0x3 and 0xF. make test-unit-misr: the unload
+       of falling-phase chains sampled on the falling edge (phase_*).
    * - L4
      - The test-point seed record grew unconditionally. A release 1.0 OTP image
        read at the reset configuration takes the signature's upper word as the

@@ -121,8 +121,9 @@ gate level        make gl (outside CI)        The synthesized netlist in Icarus 
                                               and an ATE session of 4 patterns at C = 150
                                               started through COMP_CFG, whose ate_so care bits
                                               are compared with the model, to its normal end,
-                                              and a LOS RUN_SLICE (32 x 12, group 2 masked)
-                                              against the model. Then wtn_sync_pulse and wtn_ate as netlists from
+                                              a LOS RUN_SLICE (32 x 12, group 2 masked) and
+                                              a RUN_SLICE with PHASE 0x5 (32 x 12) against
+                                              the model. Then wtn_sync_pulse and wtn_ate as netlists from
                                               X with clk_tst running and parked
                                               (dv/unit/sync/pulse_x.sh).
 ================  ==========================  ================================================

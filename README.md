@@ -57,16 +57,17 @@ written by hand. The specification is doc/interface.rst.
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
 
-The features of release 1.0 and launch-on-shift are built and tested at the
-top level, every limit of the specification is met, no known data corruption
-or hang remains, and make synth, make pnr and make gl pass on this RTL, so this
-commit is a release of release 1.0's features with launch-on-shift added. A
+The features of release 1.0, launch-on-shift and staggered shift are built and
+tested at the top level, every limit of the specification is met, no known data
+corruption or hang remains, and make synth, make pnr and make gl pass on this
+RTL, so this commit is a release of release 1.0's features with launch-on-shift
+and staggered shift added. A
 review of release 1.0 had found that the netlist its layout was built from had
 no path from the TAP to the system domain, so that layout had no working ATE
 session and no register-network access (design review R30), and that a system
 reset during an ATE session hung the next ATE session (R26). Both are fixed,
 and the layout below is of the fixed RTL. The second release is not complete:
-staggered shift, test points, the shared PRPG and memory BIST are not built.
+test points, the shared PRPG and memory BIST are not built.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -124,6 +125,10 @@ Every figure below was measured by the make target named with it.
 | Launch-on-shift KEYON session of 32 such slices | 1,258,336 cycles | 1,290,000 | make test-top (los_keyon) |
 | ABORT write to isolation release in a LOS window, x0 from a-2 to a+6 | 13 cycles | 24 | make test-top (los_abort) |
 | Final unload to fault_det in a failing LOS slice | 3 cycles | 8 | make test-top (los_diag) |
+| RUN_SLICE of 256 x 150 with PHASE 0x0, 0x5, 0xA, 0x3 and 0xF: signatures equal to the OTP golden, CYCLES = PREDICT | 40,122 cycles for every PHASE | 40,200 | make test-top (phase_slice) |
+| KEYON of 32 such slices with PHASE 0x5, 0xA, 0x3 and 0xF (0x0 is keyon) | 1,282,912 cycles for every PHASE | 1,290,000 | make test-top (phase_keyon_5, _a, _3, _f) |
+| Domain flops clocked on one clk_sys edge in shift, most on any edge, PHASE 0x0 / 0x5 | 24,017 / 12,017 | none in the requirements | make test-top (phase_slice) |
+| ABORT write to isolation release with PHASE 0x5, x0 at every edge of a shift window and its transitions | 13 cycles | 24 | make test-top (phase_abort) |
 | ABORT write to isolation release, every LBIST phase tried | 13 cycles | 24 | make test-top (abort_phases, abort_capture, abort_early) |
 | End cause to isolation release in every ATE phase, clk_tst at 32 or 24 MHz, parked before, or stopping 0 to 20 cycles after the cause: ABORT, STOP, QACTIVE, tester reset, JTAG reset | at most 21, 24, 22, 18 and 23 cycles | 24 | make test-top (ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset, ate_end_jtag_reset) |
 | ABORT write to isolation release with clk_tst parked before it | 13 cycles (STOP 16 to 17) | 24 | make test-top (ate_abort_parked) |
@@ -136,14 +141,14 @@ Every figure below was measured by the make target named with it.
 | Launch-on-shift transition coverage, 8,192 patterns | 96.63% | none in the requirements | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
-| Constrained-random sessions against the model, 20 LBIST, 8 ATE and 8 LOS seeds | 36 of 36 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*) |
+| Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS and 8 PHASE seeds | 44 of 44 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
 | Line points of rtl/ reached by the tests | 92.9% | at least 90% | make coverage |
 | Branch points of rtl/ reached by the tests | 98.4% | at least 90% | make coverage |
 | Cover statements of the test plan hit | 55 of 55 | every one | make coverage |
-| Formal proofs and covers | 15 proved (13 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 81 killed, 8 proved equivalent (3 by eqy, 4 by SymbiYosys from reset, 1 by Yosys), 1 waived, of 90 | every row killed or proved equivalent, at most two waived | make mutants |
+| Formal proofs and covers | 16 proved (14 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 95 killed, 9 proved equivalent (4 by eqy, 4 by SymbiYosys from reset, 1 by Yosys), 1 waived, of 105 | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -182,22 +187,30 @@ Metal5 stripes. Placement runs at a density of 0.45 and leaves a site free on
 each side of every cell, and global routing holds back part of Metal2 and
 Metal3 (syn/fastroute.tcl). clk_sys is 64 MHz, clk_tst 32 MHz and tck 16 MHz,
 asynchronous to each other. Every port has separate minimum and maximum
-delays, and dom_se is a single-cycle output, as launch-on-shift needs. The one
-timing exception is a two-cycle setup path from paddr, psel and pwrite to
-prdata, pready and pslverr, because APB4 holds the address from the setup
-phase through the access phase. make pnr ends with syn/check_pnr.py, which
+delays, and dom_se is a single-cycle output, as launch-on-shift needs. The
+falling-phase group gates carry a generated clock of their own, clk_mux_sys_fall,
+against which dom_si and dom_so of chains 40g to 40g+39 are timed at dom_clk[g]:
+dom_si as a half-period path with the domain's share of the half period, dom_so
+into the falling-edge sampler of wtn_misr. The timing exceptions are a two-cycle
+setup path from paddr, psel and pwrite to prdata, pready and pslverr, because
+APB4 holds the address from the setup phase through the access phase, and two
+false paths through dom_so between the rising-phase clock and the falling-edge
+sampler and between the falling-phase clock and the rising-edge scan-out
+register, because each sampler only takes the chains of its own phase. make pnr ends with syn/check_pnr.py, which
 fails on a missing or unparsed report, an unrouted net, a router DRC or antenna
 violation, or negative setup, hold, recovery or removal slack at either corner.
 None of these targets is part of CI.
 
 | Figure (make synth on the current RTL) | Value |
 |---|---|
-| Cells after synthesis, RAM macros included | 35,478 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 789,552 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 4.23 / 14.83 / 29.56 ns |
-| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_tst | 9.79 / 20.59 ns |
+| Cells after synthesis, RAM macros included | 36,726 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 803,610 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.33 / 14.83 / 29.56 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 9.79 / 4.32 / 20.54 ns |
 
-Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
+The smallest clk_sys setup slack before placement is on the half-period path
+from the sequencer's shift control into the falling-edge enable flops of
+wtn_occ. Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
 netlist lacked: the hierarchical read of the layout flow tied the register
 file's JTAG reset, ATE request and COMP_CFG outputs to unknown values (design
 review R30), so synthesis removed the ATE session and the paths that depend on
@@ -210,30 +223,36 @@ through the TAP and its register network, runs a RUN_SLICE of 32 patterns at
 chain length 12 whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the
 reference model's, an ATE session of 4 patterns at chain length 150, started
 through COMP_CFG, whose 5,880 ate_so care bits equal the model's compacted
-values, and a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
-group 2 masked against the model. On the current RTL it gives 127 passed,
-0 failed. It then runs wtn_sync_pulse and wtn_ate alone as netlists from X
+values, a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
+group 2 masked, and a RUN_SLICE of 32 patterns at chain length 12 with PHASE
+0x5, each against the model. On the current RTL it gives 163 passed, 0 failed. It then runs wtn_sync_pulse and wtn_ate alone as netlists from X
 with clk_tst running and parked (8 passed, 0 failed).
 
 make pnr passed on the current RTL (run on a copy whose RTL differed from this
-commit's in comments only): every net routed, no router DRC violation, no
-antenna violation, and setup, hold, recovery and removal met at both corners.
-Detailed routing ended with no violation. The first layout of this RTL, on the
-900 um high die of release 1.0, stopped in global routing with overflow in the
-lower right corner after the antenna repair, because the cells, some 11,000
-more than in release 1.0's netlist, filled 54 % of the core. The die was then
-raised to 1,100 um.
+commit's in one bound checker, which is not part of the netlist): every net
+routed, no router DRC violation, no antenna violation, and setup, hold,
+recovery and removal met at both corners, the half-period paths of staggered
+shift included. The first layout of the staggered-shift RTL, with dom_si given
+the domain's share of a whole period against the falling-phase clock, missed
+setup by 0.09 ns on that clock at the slow corner and hold by 0.27 ns on dom_si
+against the rising-phase clock at the fast corner: the hold delay that dom_si
+needs against the late rising-phase dom_clk ports left no room in the half
+period. The second layout, with the domain's share taken of the half period,
+passed. Release 1.0's layout had a 900 um high die, on which the
+launch-on-shift RTL stopped in global routing with overflow, so the die is
+1,100 um high.
 
-| Figure (make pnr on the current RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_tst |
-|---|---|---|---|---|---|
-| Setup slack, ns | 1.76 / 4.71 | 14.96 / 15.35 | 29.92 / 30.70 | 6.12 / 9.09 | 17.36 / 20.05 |
-| Hold slack, ns | 0.40 / 0.17 | 0.45 / 0.15 | 0.49 / 0.15 | 1.71 / 0.23 | 1.31 / 0.29 |
+| Figure (make pnr on the current RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+|---|---|---|---|---|---|---|
+| Setup slack, ns | 2.30 / 4.57 | 14.97 / 15.36 | 29.92 / 30.71 | 6.15 / 9.15 | 0.40 / 3.78 | 15.44 / 19.27 |
+| Hold slack, ns | 0.41 / 0.17 | 0.46 / 0.19 | 0.45 / 0.15 | 1.71 / 0.14 | 9.28 / 7.33 | 1.78 / 0.43 |
 
-Recovery and removal slack are 5.29 and 0.55 ns at the slow corner, 5.85 and
-0.22 ns at the fast one. The flow gives a design area of 904,417 um2 (50 % of
-the core) and 140,698 instances, fill and tap cells included, and inserted
-5,159 hold buffers. The smallest hold margins are 0.15 ns, at clk_tst and tck
-at the fast corner.
+Recovery and removal slack are 5.94 and 0.55 ns at the slow corner, 6.13 and
+0.34 ns at the fast one. The flow gives a design area of 928,117 um2 (52 % of
+the core) and 142,028 instances, fill and tap cells included. The smallest hold
+margin is 0.14 ns, at clk_mux_sys at the fast corner, and the smallest setup
+margin 0.40 ns, on the half-period dom_si path of the falling-phase clock at
+the slow corner.
 
 The flow repairs hold after clock tree synthesis and after global routing on
 estimated wiring, which gave the clock buffers two to three times the delay
@@ -250,7 +269,7 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- The layout's final report lists 287 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 25). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
+- The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
 - After a source reset of wtn_sync_pulse a second event must wait for the fourth destination edge after the first source edge out of the reset, or the two toggles cancel. The ATE never sends two events in that time. This is reasoned, not tested.
@@ -259,6 +278,7 @@ that fail on purpose and do not fail CI.
 - The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
 - make mutants proves rows 41, 83, 87 and 99 equivalent with SymbiYosys and abc pdr from reset, and row 78 with the equiv passes of Yosys, where the requirements name eqy or mcy. eqy pairs registers by name, so it cannot prove a reset value or a register that differs only where it is never read. It failed on the changed register's partition of rows 83 and 99, the table records the same for row 41, and on wtn_top it splits into 30,800 partitions. The pdr proofs start every flop without a reset at zero in both copies and read an x of the RTL as zero, so they do not cover other power-up values of those flops. Row 20 stays waived, within the two that the requirements allow, because pdr:wtn_gold does not decide it in 300 s, nor did it in a trial of 1,200 s.
 - Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is aborted through APB ABORT only (los_abort); QACTIVE, the session watchdog and a system reset inside a LOS window are not tested there. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
+- Staggered shift: the reference model has no timing, so the falling-edge shift and unload are checked only by the unit benches and the top-level monitor, all zero-delay. Two interlock terms of wtn_occ (no rising enable in a cycle with a falling one, no falling shift during a capture strobe) act only if the sequencer breaks its own spacing, so no test reaches them, and the term that keeps the falling gate shut while the mux may leave clk_sys is caught only by the phase proof. The falling gate's latch powers up unknown, so a dom_clk port can be held high, not low as before, until the mux output's first high phase in the power-up reset. wtn_occ_inv_chk runs only in the top-level tests, because the unit bench's odd 15,625 ps clock trips its existing high-length check. The capture-train proof stays at PHASE = 0, because it has one clock. wtn_misr clocks all 160 falling-edge sample flops on every falling edge, also for rising-phase groups. The SDC leaves the domain 30 % of the half period (2.3 ns) on the dom_si path of a falling-phase group, because with a whole period's share the first layout could not meet both that setup and the hold that dom_si needs against the rising-phase clocks.
 - The seq unit bench takes the LOC train length from the design's package function, so its LOC pulse expectations are not independent of the design. Its LOS expectations are.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
