@@ -102,15 +102,18 @@ elab, every suite of make test, formal and mutants side by side
 (scripts/ci.sh), then coverage, and ends with one 'N passed, N failed' line.
 make ci starts every suite at once, each with two jobs and the top-level tests
 with half the cores, and runs the mutants at a lower priority on the cores the
-others leave, with as many rows side by side as the cores and memory allow. On
-a clean clone of this commit's tests with an empty HOME and 8 cores, with no
-other work on the machine, .ci/run took 29 minutes 24 seconds, of which make ci
-27 minutes 10 seconds (176 minutes of CPU time), within the aim of 30 minutes,
-and counted 595 passed, 0 failed. This README, the test plan's coverage
-figures, one task shared by three tests of the seq unit bench and one helper
-shared by two model tests differ from that clone. make test-unit-seq and make
-test-model, run again after those changes, gave 72 passed and 32 passed,
-0 failed.
+others leave, with as many rows side by side as the cores and memory allow.
+Every Verilator build takes its measured peak memory, in gigabytes, from one
+pool of the machine's memory less 5 GB (scripts/memory_slots.sh), because CI
+once lost two suites to the kernel's out-of-memory killer when the mutant
+builds and the unit-bench builds ran together. On a clean clone of this
+commit's tests with an empty HOME and 8 cores, .ci/run took 52 minutes
+(make ci 50 minutes, 241 minutes of CPU time), above the aim of 30 minutes, and
+counted 676 passed, 2 failed: the top-level test phase_reset_1, whose bound
+checker wtn_misr_chk did not allow a one-cycle reset, and the test-top step
+with it. That checker was then corrected the way wtn_diag_chk had been, and
+phase_reset_1 passed on its own. The machine was not idle during that run: a
+layout (4 cores) ran for its first 30 minutes and make gl for its last 20.
 
 ## Measured results
 
@@ -269,6 +272,7 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
+- make ci is above the aim of 30 minutes on 8 cores. Its suites need about 241 minutes of CPU time in all (the mutants 88, the top-level tests 101), so 8 cores cannot finish them in 30 minutes however they are packed. The measured run took 50 minutes on a machine that was also running a layout and make gl.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
