@@ -111,8 +111,9 @@ commit's tests with an empty HOME and 8 cores, .ci/run took 52 minutes
 (make ci 50 minutes, 241 minutes of CPU time), above the aim of 30 minutes, and
 counted 676 passed, 2 failed: the top-level test phase_reset_1, whose bound
 checker wtn_misr_chk did not allow a one-cycle reset, and the test-top step
-with it. That checker was then corrected the way wtn_diag_chk had been, and
-phase_reset_1 passed on its own. The machine was not idle during that run: a
+with it. That checker was then corrected the way wtn_diag_chk had been. A second
+clean-clone run on the corrected commit had not finished when this README was
+written, so phase_reset_1 has not yet been seen to pass. The machine was not idle during that run: a
 layout (4 cores) ran for its first 30 minutes and make gl for its last 20.
 
 ## Measured results
