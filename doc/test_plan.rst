@@ -694,7 +694,7 @@ read_slang. The clocks are free inputs under multiclock on, and a clock is
 assumed to change at least every so many solver steps, which sets the clock
 ratios below. Both sides are reset together at power-up, and afterwards every
 reset is free within the rule given for it. A proof that fails, ends in an
-error or has not finished after 1,200 s counts as failed. The target runs
+error or has not finished after 2,400 s counts as failed. The target runs
 four proofs at a time and prints 'N passed, N failed'. Only a counterexample of a
 proof listed in dv/known_issues.txt is reported as a known failure.
 

@@ -12,7 +12,7 @@ take_memory() {
   local dir=build/locks
   local total slots guard fd slot
   total=$(awk '/^MemTotal:/ { print int($2 / 1048576) }' /proc/meminfo)
-  slots=$((total - ${MEMORY_RESERVE_GB:-5}))
+  slots=$((total - ${MEMORY_RESERVE_GB:-8}))
   ((slots < 1)) && slots=1
   ((need > slots)) && need=$slots
   mkdir -p "$dir"

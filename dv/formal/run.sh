@@ -38,7 +38,7 @@ run_one() {
   local task=${1#*:}
   local name=${file}${task:+_$task}
   rm -rf "$2/$name"
-  timeout 1200 sby -f "$file.sby" $task -d "$2/$name" >"$2/$name.log" 2>&1
+  timeout 2400 sby -f "$file.sby" $task -d "$2/$name" >"$2/$name.log" 2>&1
   local status
   status=$(grep -o 'DONE ([A-Z]*' "$2/$name.log" | tail -1 | cut -d'(' -f2)
   echo "$name ${status:-TIMEOUT}"

@@ -104,7 +104,7 @@ make ci starts every suite at once, each with two jobs and the top-level tests
 with half the cores, and runs the mutants at a lower priority on the cores the
 others leave, with as many rows side by side as the cores and memory allow.
 Every Verilator build takes its measured peak memory, in gigabytes, from one
-pool of the machine's memory less 5 GB (scripts/memory_slots.sh), because CI
+pool of the machine's memory less 8 GB (scripts/memory_slots.sh), because CI
 once lost two suites to the kernel's out-of-memory killer when the mutant
 builds and the unit-bench builds ran together. On a clean clone of this
 commit's tests with an empty HOME and 8 cores, .ci/run took 52 minutes
@@ -112,8 +112,13 @@ commit's tests with an empty HOME and 8 cores, .ci/run took 52 minutes
 counted 676 passed, 2 failed: the top-level test phase_reset_1, whose bound
 checker wtn_misr_chk did not allow a one-cycle reset, and the test-top step
 with it. That checker was then corrected the way wtn_diag_chk had been. A second
-clean-clone run on the corrected commit had not finished when this README was
-written, so phase_reset_1 has not yet been seen to pass. The machine was not idle during that run: a
+clean-clone run on the corrected commit, beside another build of the top-level
+bench outside it, lost test-unit-tap's build to the out-of-memory killer with
+5 GB held back from the pool, and timed out the wtn_fv_occ phase proof at its
+limit of 1,200 s (it takes about 2.5 minutes on a quiet machine). The reserve
+was then raised to 8 GB and the proof limit to 2,400 s. Neither change has
+been measured, and that run had not reached the top-level tests, so
+phase_reset_1 has not been seen to pass with the corrected checker. The machine was not idle during that run: a
 layout (4 cores) ran for its first 30 minutes and make gl for its last 20.
 
 ## Measured results
