@@ -111,8 +111,9 @@ test-top: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 SEEDS ?= 20
 ATE_SEEDS ?= 8
 LOS_SEEDS ?= 8
+PHASE_SEEDS ?= 8
 test-top-random: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
-	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) RANDOM_LOS_SEEDS=$(LOS_SEEDS) dv/run_top.sh random
+	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) RANDOM_LOS_SEEDS=$(LOS_SEEDS) RANDOM_PHASE_SEEDS=$(PHASE_SEEDS) dv/run_top.sh random
 
 # line, branch and cover-point figures of the last test-top and test-unit runs
 coverage:

@@ -208,7 +208,7 @@
     end
   endtask
 
-  // edge b at which the ABORT write completes, -1 if none, x0 = b + 2
+  // ABORT write completing at edge b, which is returned (-1 if none), and x0 = b + 2
   task automatic phase_abort_at(input session_cfg_t cfg, input longint target, input string what, output longint b);
     logic error;
     logic [31:0] value;
@@ -371,7 +371,7 @@
     u_qdev.configure(3, 24, 3, 0);
   endtask
 
-  // resets of every length in lengths at each edge; +phase_edge narrows a sweep to one edge
+  // resets of each length at every edge, or at the edge of +phase_edge alone
   task automatic phase_reset_sweep(input session_cfg_t cfg, input int unsigned slice, input int unsigned window,
                                    input int unsigned lengths[$]);
     longint first_shift;
@@ -432,7 +432,7 @@
     end
   endtask
 
-  // the same defect at PHASE 0 and 0xA: DIAG and every buffer row equal, and equal to the model
+  // the same defect at PHASE 0 and 0xA gives one DIAG and one buffer, both the model's
   task automatic t_phase_diag();
     session_cfg_t cfg;
     bit ok;
@@ -479,7 +479,7 @@
     check(defect_hits > 0, {what, ": defect excited"});
   endtask
 
-  // LAUNCH with PHASE refused at RUN; ATE starts with PHASE refused, then one with PHASE 0
+  // LAUNCH with PHASE refused at RUN, ATE starts refused with PHASE set, then one at PHASE 0
   task automatic t_phase_refused();
     session_cfg_t base;
     session_cfg_t cfg;
@@ -511,7 +511,7 @@
       refused_case(dir);
     end
 
-    // every PHASE with LAUNCH, and each alone
+    // LAUNCH with every PHASE, and the fields still checked
     for (int unsigned phase = 1; phase < 16; phase++) begin
       cfg = base; cfg.launch = 1; cfg.phase = phase;
       try_config(cfg, phase % 2 ? OP_RUN : OP_RUN_SLICE, 0, $sformatf("LAUNCH with PHASE 0x%0h", phase));
@@ -522,7 +522,7 @@
     cfg = base; cfg.launch = 1; try_config(cfg, OP_RUN, 1, "LAUNCH with PHASE 0");
     cfg = base; cfg.phase = 15; cfg.pulses[2] = 0; try_config(cfg, OP_RUN, 0, "PHASE 0xF with PULSES2 0");
 
-    // ATE starts: refused for every PHASE tried, K_SMALL from K alone, K_MIN unchanged
+    // ATE starts refused at every PHASE tried, K_SMALL from K alone and K_MIN unchanged
     apply_cfg(base);
     if (!$value$plusargs("ate_case=%s", dir)) begin
       fail("this test needs +ate_case=<folder> from the reference model");
@@ -548,7 +548,7 @@
     reg_read(A_STATUS, word);
     check(!word[ST_ATE] && !word[ST_BUSY], "no ATE session after the refusals");
 
-    // PHASE back to 0: the session of the case unloads to the model's values
+    // an ATE session at PHASE 0 unloads to the model's values
     reg_write(A_CFG_SHIFT, 0);
     ate_case_session(stops, "ATE session after PHASE cleared");
     reg_read(A_COMP_STATUS, word);
