@@ -239,6 +239,41 @@ los_refused      LAUNCH with STAGGER refused at RUN and RUN_SLICE with ERR =
                  interval budgets with W = 3, and ATE starts with LAUNCH = 1
                  refused with REFUSED, K_SMALL only below K_MIN and K_MIN the
                  LOC value, then taken with LAUNCH cleared.
+phase_slice      The RUN_SLICE of slice 7 at 256 x 150 with PHASE 0x0, 0x5,
+                 0xA, 0x3 and 0xF: 40,122 cycles each, one signature for all,
+                 equal to the model, every shift edge of the right kind. It
+                 prints the largest number of domain flops clocked on one
+                 clk_sys edge in shift for PHASE 0 and 0x5, from the model's
+                 flops per group, and checks that 0x5 gives the larger half.
+phase_keyon_5,   The KEYON of keyon_32 (32 slices at 256 x 150) with PHASE
+phase_keyon_a,   0x5, 0xA, 0x3 and 0xF: 1,282,912 cycles and every slice
+phase_keyon_3,   equal to the model's golden.
+phase_keyon_f
+phase_cases      STAGGER with PHASE 0x5, GROUP_MASK with 0xA, CHAIN_LEN 1 with
+                 0xF and a 4-slice KEYON with 0x3, each against the model with
+                 the shift edges checked.
+phase_abort      ABORT with x0 at every edge from three before the first shift
+                 of a window to three after the first shift of the next, in a
+                 2-slice KEYON of PHASE 0x5 at C = 8 and in a RUN_SLICE of 0xF
+                 at C = 1: the timeline,
+                 CYCLES equal to the rewritten PREDICT, domain reset and
+                 isolation release within 24 cycles, dom_se low for the two
+                 edges before the domain reset, no falling-phase pulse after
+                 x0.
+phase_reset,     A system reset of 2 and 5 cycles (phase_reset) and of one
+phase_reset_1    cycle (phase_reset_1) at every edge of the same spans: no
+                 falling-phase pulse after e1 + 2, every dom_clk on the rising
+                 edge from e1 + 3, test mode and isolation cleared at r + 10
+                 and r + 11, dom_rst_n at r + 27, CFG_SHIFT back to 0, then
+                 the case runs against the model.
+phase_diag       One stuck-at defect at PHASE 0 and 0xA: the same DIAG and the
+                 same capture buffer, DIAG equal to the model's; a slow-to-rise
+                 defect on a rising-phase group at 0xA, against the model.
+phase_refused    LAUNCH with every nonzero PHASE tried refused at RUN with
+                 ERR = CFG, and the refused_phase cases; ATE starts refused
+                 with COMP_STATUS.REFUSED at PHASE set, K_SMALL from K alone
+                 and K_MIN unchanged; then an ATE session at PHASE 0 against
+                 the model.
 ===============  ==============================================================
 
 In a session with LAUNCH = 1 the port monitor checks every LOS window: dom_se
