@@ -397,6 +397,24 @@ edge and takes the sample into its scan-out register on the next rising edge,
 so the MISR, the capture buffer and the diagnosis see the same data for every
 PHASE. The refusals are in wtn_seq_predict (with LAUNCH) and wtn_seq_cmd (ATE).
 
+Test points
+-----------
+
+The test-point words travel with the chain mask. wtn_gold reads the 10-word
+seed record when CFG_TP.TP_ENABLE is set and otherwise gives all-zero enables
+and an all-ones observation mask, so with TP_ENABLE clear the observation
+register is 0 by construction and the MISR steps as in release 1.0. wtn_seq
+hands both words to wtn_xctl with the chain mask at the slice load. wtn_xctl
+drives dom_tp_en: the slice's enables from the slice load, ATE_TP from edge 3
+of an ATE enter, and 0 from x0 and in reset. wtn_occ reports each group's
+capture pulses, and wtn_misr, which already samples dom_so, samples each
+group's observation points at its capture pulses (the last one of a train
+remains), masks them, and XORs the register through the observation compactor
+table into the first MISR step of the next window. wtn_diag keeps the register
+of the captured interval beside the capture buffer and returns it as read word
+5 (DIAG_OBS). The prefetch budget check in wtn_seq_predict takes 13 words with
+TP_ENABLE set.
+
 Changes to the plan
 -------------------
 

@@ -75,6 +75,8 @@ dom_test_mode         out    1      clk_sys     Domain test mode.
 dom_iso_en            out    1      clk_sys     Input isolation of the domain.
 dom_hold_en           out    1      clk_sys     Output hold of the domain.
 dom_mem_bypass        out    1      clk_sys     Memory output bypass.
+dom_tp_en             out    32     clk_sys     Control-point enables of the domain (see Test points).
+dom_tp_obs            in     32     see text    Observation-point nets of the domain (see Test points).
 ate_si                in     8      clk_tst     ATE scan-in channels.
 ate_so                out    8      clk_tst     ATE scan-out channels, registered.
 fault_det             out    1      clk_sys     Logic fault found (FAULT.DET).
@@ -146,8 +148,11 @@ Offset       Name            Access  Reset         Description
 0x050        MISR_HI         RO      0x0000_0000   MISR bits [63:32], live.
 0x054        COMP_STATUS     RO      0x0000_1700   ATE compression status.
 0x058        CFG_SHIFT       RW      0x0000_0000   Shift edge of each clock group.
+0x05C        CFG_TP          RW      0x0000_0000   Test points.
 0x060-0x070  DIAG_DATA0-4    RO      0x0000_0000   Capture buffer row DIAG_ROW, chains 32k to 32k+31.
+0x074        DIAG_OBS        RO      0x0000_0000   Observation register of the captured pattern, bit k = point k.
 0x080-0x090  ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
+0x094        ATE_TP          RW      0x0000_0000   Control-point enables of ATE sessions, bit k = point k.
 ===========  ==============  ======  ============  ============================================
 
 CFG_SESSION
@@ -202,6 +207,28 @@ records. PHASE other than 0 is refused at RUN together with LAUNCH = 1, and
 at an ATE start. CFG_SHIFT is written like the other CFG registers and is
 reached through the capture and X configuration segment of the register
 network.
+
+CFG_TP
+^^^^^^
+
+=======  ============  ==========================================================
+Bits     Field         Description
+=======  ============  ==========================================================
+[0]      TP_ENABLE     1: every slice runs the control and observation test
+                       points of its seed record, and ATE sessions drive ATE_TP
+                       on dom_tp_en. Reset 0.
+=======  ============  ==========================================================
+
+With TP_ENABLE clear the block reads release 1.0's 8-word seed records, keeps
+release 1.0's prefetch budget, holds dom_tp_en at 0 and observes no point, so
+it runs and reads its OTP as a block without test points. With TP_ENABLE set
+every seed record carries two more words, the slice's control-point enables
+and its observation mask, and the final signature record moves behind it (see
+OTP records and Test points). ATE_TP bit k is dom_tp_en[k] during an ATE
+session with TP_ENABLE set. CFG_TP and ATE_TP are written like the other CFG
+registers and are reached through the capture and X segment of the register
+network. DIAG_OBS is read like DIAG_DATA and is reached through the diagnosis
+segment.
 
 CFG_QCH
 ^^^^^^^
@@ -299,10 +326,10 @@ with pslverr low. A transfer completed with pslverr high changes no register.
 * An address outside the map, read or write, gives PSLVERR.
 * A write to a read-only register gives PSLVERR.
 * A write with pstrb other than 0xF gives PSLVERR.
-* A write to CFG_* or ATE_MASK* while STATUS.BUSY or STATUS.DIAG_PENDING is set
-  gives PSLVERR.
-* A read of DIAG_DATA* while STATUS.BUSY is set gives PSLVERR. A DIAG_DATA read
-  otherwise has one wait state.
+* A write to CFG_*, ATE_MASK* or ATE_TP while STATUS.BUSY or
+  STATUS.DIAG_PENDING is set gives PSLVERR.
+* A read of DIAG_DATA* or DIAG_OBS while STATUS.BUSY is set gives PSLVERR. A
+  DIAG_DATA or DIAG_OBS read otherwise has one wait state.
 * A CMD write holds pready low until the sequencer has answered, at most 16
   cycles, and completes with PSLVERR if the command was refused.
 * pready is low whenever rst_sys_n is low and until the system domain has left
@@ -325,10 +352,10 @@ Network write one or more cycles before APB     Both are applied in order. The A
                                                 remains.
 APB write and network read in one cycle         The read returns the value after the APB
                                                 write.
-CFG_* or ATE_MASK* write while a command of     Refused (PSLVERR or ERR), because the sequencer
-either side waits for its answer                checks the configuration meanwhile.
+CFG_*, ATE_MASK* or ATE_TP write while a        Refused (PSLVERR or ERR), because the sequencer
+command of either side waits for its answer     checks the configuration meanwhile.
 W1C write of either side and a hardware set     The bit stays set.
-DIAG_DATA reads of both sides                   One RAM read per cycle, APB first. Both sides
+DIAG_DATA or DIAG_OBS reads of both sides       One read per cycle, APB first. Both sides
                                                 read the row of the one DIAG_ROW register.
 ==============================================  ==============================================
 
@@ -380,8 +407,12 @@ A configuration is invalid when any of these holds:
   period apart.
 * RESET_HOLD, CFG_QTIMEOUT or PREADY_TIMEOUT is 0.
 * KEYON with SLICES above 1 and a slice length (P+1)C + PW + 4 below the
-  prefetch budget (RETRIES+1) x 11 x (PREADY_TIMEOUT+2) + 16, with RETRIES and
-  PREADY_TIMEOUT from CFG_OTP.
+  prefetch budget (RETRIES+1) x R x (PREADY_TIMEOUT+2) + 16, with RETRIES and
+  PREADY_TIMEOUT from CFG_OTP and R the words of a slice's seed and final
+  signature records: 11 with TP_ENABLE clear and 13 with it set. At the reset
+  values of CFG_OTP the budget is 610 cycles, or 718 with TP_ENABLE set, so a
+  KEYON of P = 16 and C = 30 (W = 6, slice length 610) is accepted with
+  TP_ENABLE clear and refused with it set.
 * CFG_DIAG.ENABLE set and an interval 16 x (C+W) below (RETRIES+1) x 3 x
   (PREADY_TIMEOUT+2) + 16.
 
@@ -463,6 +494,24 @@ For a slice whose load is at edge s:
   is at s + (P+1)C + PW + K_slice. dom_se stays set across the boundary and no
   dom_clk pulses between e_last and that load.
 
+The exit starts at edge x0, which is the boundary after the last slice for an
+undisturbed session:
+
+* Edge x0: the scan enables turn off and dom_se is cleared. The dom_clk pulse at
+  edge x0, if one was due, still happens, but its unload is not taken into the
+  MISR.
+* Edges x0+1 and x0+2 carry no pulse. dom_rst_n is cleared at edge x0+2.
+* Every dom_clk pulses at every edge from x0+3 on.
+* Edge x0+10: dom_test_mode and dom_mem_bypass are cleared.
+* Edge x0+11: dom_iso_en and dom_hold_en are cleared.
+* Edge E = x0 + 11 + RESET_HOLD: dom_rst_n and qreq_n are set and
+  IRQ_STATUS.DONE is set.
+
+Isolation and hold are set one edge before test mode and the memory bypass and
+cleared one edge after them, always with dom_rst_n asserted, so a domain output
+never changes through an isolation cell whose clamp switches in the same cycle.
+The same order holds on the abort path and after a system reset.
+
 Launch-on-shift integration rule. In LOS dom_se falls at the launch edge a and
 the domain captures at a+1, so the fall of dom_se must reach every scan-enable
 input of the domain within one clk_sys period: a single-cycle path from the
@@ -513,23 +562,68 @@ and leave the domain 30 % of the path's period outside the block, as they do for
 every other port: 2.3 ns of the half period on dom_si and 4.7 ns on dom_so at
 64 MHz.
 
-The exit starts at edge x0, which is the boundary after the last slice for an
-undisturbed session:
+Test points
+^^^^^^^^^^^
 
-* Edge x0: the scan enables turn off and dom_se is cleared. The dom_clk pulse at
-  edge x0, if one was due, still happens, but its unload is not taken into the
-  MISR.
-* Edges x0+1 and x0+2 carry no pulse. dom_rst_n is cleared at edge x0+2.
-* Every dom_clk pulses at every edge from x0+3 on.
-* Edge x0+10: dom_test_mode and dom_mem_bypass are cleared.
-* Edge x0+11: dom_iso_en and dom_hold_en are cleared.
-* Edge E = x0 + 11 + RESET_HOLD: dom_rst_n and qreq_n are set and
-  IRQ_STATUS.DONE is set.
+The domain has 32 control points and 32 observation points. dom_tp_en[k] = 1
+makes control point k force its net to the value that the point's gate fixes
+at insertion. dom_tp_obs[k] is the net of observation point k. Points 8g to
+8g+7 lie in clock group g. With TP_ENABLE clear dom_tp_en is 0 at all times and
+dom_tp_obs is not observed. With TP_ENABLE set dom_tp_en follows this timeline:
 
-Isolation and hold are set one edge before test mode and the memory bypass and
-cleared one edge after them, always with dom_rst_n asserted, so a domain output
-never changes through an isolation cell whose clamp switches in the same cycle.
-The same order holds on the abort path and after a system reset.
+* At the slice load edge s of every slice, the edge at which the slice's chain
+  mask is taken, dom_tp_en is set to the control-point enables of the slice's
+  seed record. It holds them through the slice and across its boundary up to
+  the next slice load.
+* At edge x0 of every exit, the undisturbed one, the abort path, an error stop
+  and the end of an ATE session, dom_tp_en is cleared, so it is 0 ten edges
+  before test mode is released.
+* In an ATE session dom_tp_en is set to ATE_TP at edge 3 of the enter, together
+  with dom_test_mode, and holds it up to x0.
+* dom_tp_en is 0 in reset (no later than edge e1 + 2, see Resets), in
+  functional mode, in an LBIST session before its first slice load at edge 5,
+  and in every session that ends before that load, or before edge 3 for an ATE
+  session.
+
+A control point is not on an at-speed path: dom_tp_en changes only at a slice
+load, at edge 3 of an ATE enter and at x0, at least one shift window lies
+between each of the first two and the next capture pulse, and nothing
+captured after x0 is unloaded. The block's constraints still time dom_tp_en as a
+single-cycle output against every dom_clk port, as they time dom_se.
+
+Observation. In every capture window of an LBIST slice the block samples
+dom_tp_obs[8g+7:8g] at the clk_sys edge at which group g's last capture pulse of
+the window rises, before that pulse changes the domain, into bits 8g to 8g+7 of
+a 32-bit observation register. A point whose bit of the slice's observation mask
+is set takes 0, whatever dom_tp_obs carries, an unknown value included. The bits
+of a group that has no capture pulse in the window (GROUP_MASK) are 0. In LOC
+group g's last pulse is train cycle T-1 when the groups pulse together and the
+last of its n_g cycles when they are staggered; in LOS it is the one capture
+pulse at a+1.
+
+Let O_w be the observation register of the capture window that follows shift
+window w, the capture of pattern w (w = 0 to P-1). The MISR step of the first
+unloading shift of window w+1 takes O_w together with that shift's unload:
+
+    M' = {M[62:0], 0} ^ (M[63] ? 0x1B : 0) ^ D ^ B
+
+with D as in Scan data and B[k] the XOR of O_w[p] over the observation points p
+whose row of the observation compactor table contains k. B is 0 at every other
+MISR step, and always 0 with TP_ENABLE clear. Every point feeds three distinct
+MISR inputs, no input takes more than two points, and no point feeds the same
+three inputs as another point or a chain. An error on any odd number of points
+of one window therefore reaches the MISR, and so does an error on one point
+together with one chain. ATE sessions observe no point. A diagnostic session
+observes as its slice does in any other session.
+
+Test-point integration rule. Observation point k is a net of the logic that
+group g = floor(k / 8) captures, and its path from every launching flop is a
+single-cycle path to group g's capture edge, as a path to a flop of group g is.
+The block's constraints time dom_tp_obs[k] as an input against the rising edge
+at the dom_clk port of group g and leave the domain 30 % of the period outside
+the block, 4.7 ns at 64 MHz, as they do for dom_so. The forced value of a
+control point and the polarity of dom_tp_en are the domain's; the block only
+drives the enables.
 
 Scan data
 ^^^^^^^^^
@@ -569,6 +663,9 @@ space compactor table contains k. Every chain feeds three distinct MISR inputs,
 and no input takes more than eight chains, so an error on any odd number of
 chains in one shift reaches the MISR. mask is the slice's chain mask from its
 seed record (1 = chain excluded).
+
+With TP_ENABLE set the first unloading shift of each window also takes the
+observation register of the window before it (see Test points).
 
 The MISR value after the last shift of pattern 16k+15 is interval snapshot k.
 The snapshot after pattern P-1 is the slice's signature, compared with the
@@ -663,7 +760,8 @@ OTP records
 -----------
 
 The record set of slice index i starts at byte address BASE + 1024 x i, where
-BASE is CFG_OTP_BASE. Word n of the set is at BASE + 1024 x i + 4n.
+BASE is CFG_OTP_BASE. Word n of the set is at BASE + 1024 x i + 4n. With
+CFG_TP.TP_ENABLE clear the set is release 1.0's:
 
 ==========  ===========================================================
 Words       Content
@@ -674,6 +772,23 @@ Words       Content
 16+3k to    Interval record k (k = 0 to 63): sig[31:0], sig[63:32], CRC.
 18+3k
 ==========  ===========================================================
+
+With TP_ENABLE set the seed record has ten words and the final signature record
+follows it:
+
+==========  ===========================================================
+Words       Content
+==========  ===========================================================
+0 to 9      Seed record: seed[31:0], seed[63:32], mask[31:0], mask[63:32],
+            mask[95:64], mask[127:96], mask[159:128], tp_en[31:0],
+            obs_mask[31:0], CRC.
+10 to 12    Final signature record: sig[31:0], sig[63:32], CRC.
+16+3k to    Interval record k (k = 0 to 63): sig[31:0], sig[63:32], CRC.
+18+3k
+==========  ===========================================================
+
+tp_en bit k enables control point k for the slice. obs_mask bit k set excludes
+observation point k from the slice's observation register.
 
 The CRC of a record is CRC-32 with the polynomial 0x04C11DB7 in reflected form,
 initial value and final XOR 0xFFFFFFFF (the CRC of zlib), over the record's
@@ -710,7 +825,10 @@ The diagnostic session fetches the interval records one interval ahead of the
 compare, the first two before qreq_n falls, and compares interval snapshot k
 with interval record k. The unload of the last pattern of each interval (C rows
 of 160 bits, the masked dom_so of each unloading shift) is written into the
-capture buffer, and the buffer is frozen at the first mismatching interval. At
+capture buffer, and the buffer is frozen at the first mismatching interval. Beside the buffer
+the block keeps the observation register taken into the MISR with that
+unload, O_(16k+15) of the captured interval k (see Test points), which reads in
+DIAG_OBS. At
 the end DIAG gives the slice, the first failing interval and the captured
 pattern, or NO_FAIL, and IRQ_STATUS.DIAG is set. A record that is late or bad
 ends the session at the end of that interval's unload window with ERR = OTP and
@@ -742,7 +860,9 @@ CLEAR, an accepted RUN, RUN_SLICE or ATE start, or a system reset.
 
 DIAG_DATA reads 0 while DIAG.VALID is clear and while DIAG_ROW is at or above
 the CHAIN_LEN of the diagnostic session, rows 150 to 255 included, so it reads
-its reset value after a system reset or a CLEAR. A system reset clears
+its reset value after a system reset or a CLEAR. DIAG_OBS reads 0 while
+DIAG.VALID is clear, and whatever DIAG_ROW holds otherwise. It reads 0 for a
+session with TP_ENABLE clear. A system reset clears
 STATUS.DIAG_PENDING, so a scheduled or running diagnostic session is dropped.
 
 ATE compression
@@ -800,7 +920,9 @@ LBIST session. After edge 3 the clock controller switches dom_clk to clk_tst.
 When the switch is complete, REQUESTED is cleared, COMP_STATUS.ENTERED is set
 and STATUS.PHASE reads ATE. dom_si then comes from the decompressor until the
 session ends, and dom_se stays high except in capture windows. The switch is
-requested at edge 3, and STATUS.PHASE reads ENTER until it is complete.
+requested at edge 3, and STATUS.PHASE reads ENTER until it is complete. With
+CFG_TP.TP_ENABLE set dom_tp_en holds ATE_TP from edge 3 to x0 of the exit, and
+no observation point is observed (see Test points).
 
 A capture request of the framer runs the capture window of an LBIST session on
 clk_sys. dom_clk is first switched to clk_sys. Let a be the first edge at which
@@ -955,8 +1077,8 @@ SIB    Segment              Addresses
 =====  ===================  ====================================================
 0      Session control      CFG_SESSION to CMD (0x004 to 0x020)
 1      Status               STATUS to COMP_STATUS (0x024 to 0x054)
-2      Diagnosis            DIAG, DIAG_ROW, DIAG_DATA0-4
-3      Capture and X        CFG_CAPTURE, CFG_SHIFT and ATE_MASK0-4
+2      Diagnosis            DIAG, DIAG_ROW, DIAG_DATA0-4, DIAG_OBS
+3      Capture and X        CFG_CAPTURE, CFG_SHIFT, CFG_TP, ATE_MASK0-4, ATE_TP
 =====  ===================  ====================================================
 
 APB and the network write one register file. When both write one register in
@@ -1063,7 +1185,8 @@ reset_tester). The
 stopped-clock detector is reset only with the tester domain, so it keeps
 counting through a system reset. The values are:
 
-* dom_rst_n is 0, dom_se is 0, and every dom_clk is free-running on clk_sys.
+* dom_rst_n is 0, dom_se is 0, dom_tp_en is 0, and every dom_clk is
+  free-running on clk_sys.
 * dom_iso_en, dom_hold_en, dom_mem_bypass and dom_test_mode are 1, so scan data
   never reaches the neighbouring domains as functional output before the domain
   has been reset. Where they were 0 before the reset, dom_test_mode and

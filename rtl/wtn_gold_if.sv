@@ -14,6 +14,9 @@ interface wtn_gold_if;
   logic [LFSR_WIDTH-1:0] rec_seed;
   logic [NUM_CHAINS-1:0] rec_mask;
   logic [LFSR_WIDTH-1:0] rec_golden;
+  // test-point words of the seed record: 0 and all ones with CFG_TP.TP_ENABLE clear
+  logic [NUM_TP-1:0] rec_tp_en;
+  logic [NUM_TP-1:0] rec_obs_mask;
 
   // interval records for the diagnostic session
   logic int_start;
@@ -42,6 +45,8 @@ interface wtn_gold_if;
       input rec_seed,
       input rec_mask,
       input rec_golden,
+      input rec_tp_en,
+      input rec_obs_mask,
       output int_start,
       output int_slice,
       output int_count,
@@ -67,6 +72,8 @@ interface wtn_gold_if;
       output rec_seed,
       output rec_mask,
       output rec_golden,
+      output rec_tp_en,
+      output rec_obs_mask,
       input int_start,
       input int_slice,
       input int_count,

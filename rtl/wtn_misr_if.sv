@@ -17,6 +17,9 @@ interface wtn_misr_if;
   // masked unload of every step, for the capture buffer
   logic capture_valid;
   logic [NUM_CHAINS-1:0] capture_data;
+  // the observation register taken into the misr at the first unload shift of the
+  // window, held until the next window's first unload shift
+  logic [NUM_TP-1:0] obs_data;
 
   // results, one-cycle strobes
   logic final_done;
@@ -53,6 +56,7 @@ interface wtn_misr_if;
       input interval_unload,
       output capture_valid,
       output capture_data,
+      output obs_data,
       output final_done,
       output final_fail,
       output interval_done,
@@ -68,6 +72,7 @@ interface wtn_misr_if;
       input interval_unload,
       input capture_valid,
       input capture_data,
+      input obs_data,
       input interval_done,
       input interval_fail
   );

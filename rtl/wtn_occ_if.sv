@@ -15,6 +15,9 @@ interface wtn_occ_if;
   logic train_busy;
   // clock on clk_sys and no tester pulse can follow
   logic on_sys;
+  // group g's gate is enabled for a capture-train pulse at the clk_sys edge that ends
+  // this cycle (lbist and ate capture windows)
+  logic [NUM_GROUPS-1:0] capture_pulse;
   // clk_tst domain, from the framer: every group pulses at the next tester edge
   logic tst_shift;
 
@@ -38,8 +41,11 @@ interface wtn_occ_if;
       output ate_on_tst,
       output train_busy,
       output on_sys,
+      output capture_pulse,
       input tst_shift
   );
+
+  modport misr(input capture_pulse);
 
   modport ate(output tst_shift);
 

@@ -12,6 +12,9 @@ package wtn_pkg;
   localparam int unsigned INTERVAL_PATS = 16;
   localparam int unsigned MAX_INTERVALS = MAX_PATS / INTERVAL_PATS;
   localparam int unsigned MAX_PULSES = 4;
+  // test points: control point k forced by dom_tp_en[k], observation point k in group k / 8
+  localparam int unsigned NUM_TP = 32;
+  localparam int unsigned TP_PER_GROUP = NUM_TP / NUM_GROUPS;
 
   localparam int unsigned LEN_W = 8;
   localparam int unsigned SLICE_W = $clog2(MAX_SLICES);
@@ -50,6 +53,16 @@ package wtn_pkg;
   localparam int unsigned OTP_FINAL_WORD = 8;
   localparam int unsigned OTP_SIG_WORDS = 3;
   localparam int unsigned OTP_INTERVAL_WORD = 16;
+  // with CFG_TP.TP_ENABLE set the seed record carries two more words, the slice's
+  // control-point enables and observation mask, and the final signature record follows it
+  localparam int unsigned OTP_TP_WORDS = 2;
+  localparam int unsigned OTP_TP_EN_WORD = 7;
+  localparam int unsigned OTP_TP_MASK_WORD = 8;
+  localparam int unsigned OTP_SEED_WORDS_TP = OTP_SEED_WORDS + OTP_TP_WORDS;
+  localparam int unsigned OTP_FINAL_WORD_TP = OTP_FINAL_WORD + OTP_TP_WORDS;
+  // words of a slice's seed and final signature records, read by the prefetch
+  localparam int unsigned OTP_PREFETCH_WORDS = OTP_SEED_WORDS + OTP_SIG_WORDS;
+  localparam int unsigned OTP_PREFETCH_WORDS_TP = OTP_SEED_WORDS_TP + OTP_SIG_WORDS;
   localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
 
   // apb register map
@@ -78,8 +91,11 @@ package wtn_pkg;
   localparam apb_addr_t ADDR_MISR_HI = 12'h050;
   localparam apb_addr_t ADDR_COMP_STATUS = 12'h054;
   localparam apb_addr_t ADDR_CFG_SHIFT = 12'h058;
+  localparam apb_addr_t ADDR_CFG_TP = 12'h05C;
   localparam apb_addr_t ADDR_DIAG_DATA = 12'h060;
+  localparam apb_addr_t ADDR_DIAG_OBS = 12'h074;
   localparam apb_addr_t ADDR_ATE_MASK = 12'h080;
+  localparam apb_addr_t ADDR_ATE_TP = 12'h094;
   localparam int unsigned MASK_WORDS = NUM_CHAINS / 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5754_4E01;
@@ -154,6 +170,8 @@ package wtn_pkg;
   // verilator lint_on UNUSEDPARAM
   localparam int unsigned DIAG_DATA_WORDS = NUM_CHAINS / 32;
   localparam int unsigned DIAG_WORD_W = $clog2(DIAG_DATA_WORDS);
+  // diagnosis read word DIAG_DATA_WORDS is DIAG_OBS, the captured pattern's observation register
+  localparam logic [DIAG_WORD_W-1:0] DIAG_OBS_WORD = DIAG_WORD_W'(DIAG_DATA_WORDS);
 
   // register fields
   typedef enum logic [1:0] {
@@ -181,6 +199,8 @@ package wtn_pkg;
   // bit g set: group g shifts on the falling clk_sys edge in lbist sessions
   typedef struct packed {logic [NUM_GROUPS-1:0] phase;} cfg_shift_t;
 
+  typedef struct packed {logic enable;} cfg_tp_t;
+
   typedef struct packed {
     logic wake_abort;
     logic [6:0] reserved_30_24;
@@ -206,6 +226,8 @@ package wtn_pkg;
     cfg_otp_t otp;
     logic diag_enable;
     logic [NUM_CHAINS-1:0] ate_mask;
+    cfg_tp_t tp;
+    logic [NUM_TP-1:0] ate_tp;
   } cfg_t;
 
   localparam cfg_session_t CFG_SESSION_RESET = '{
@@ -224,6 +246,7 @@ package wtn_pkg;
       pulses: {4'd2, 4'd2, 4'd2, 4'd2}
   };
   localparam cfg_shift_t CFG_SHIFT_RESET = '{phase: '0};
+  localparam cfg_tp_t CFG_TP_RESET = '{enable: 1'b0};
   localparam cfg_qch_t CFG_QCH_RESET = '{
       wake_abort: 1'b0,
       reserved_30_24: '0,
