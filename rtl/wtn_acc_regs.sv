@@ -79,7 +79,10 @@ module wtn_acc_regs
     REG_COMP_STATUS,
     REG_CFG_SHIFT,
     REG_DIAG_DATA,
-    REG_ATE_MASK
+    REG_ATE_MASK,
+    REG_CFG_TP,
+    REG_DIAG_OBS,
+    REG_ATE_TP
   } reg_e;
 
   typedef struct packed {
@@ -97,6 +100,8 @@ module wtn_acc_regs
   cfg_otp_t cfg_otp;
   logic cfg_diag_enable;
   logic [NUM_CHAINS-1:0] ate_mask;
+  cfg_tp_t cfg_tp;
+  logic [NUM_TP-1:0] ate_tp;
   logic [LEN_W-1:0] diag_row;
   logic [FAULT_W-1:0] fault;
   logic [IRQ_W-1:0] irq_enable;
@@ -130,6 +135,12 @@ module wtn_acc_regs
       ADDR_MISR_HI: result.sel = REG_MISR_HI;
       ADDR_COMP_STATUS: result.sel = REG_COMP_STATUS;
       ADDR_CFG_SHIFT: result.sel = REG_CFG_SHIFT;
+      ADDR_CFG_TP: result.sel = REG_CFG_TP;
+      ADDR_ATE_TP: result.sel = REG_ATE_TP;
+      ADDR_DIAG_OBS: begin
+        result.sel  = REG_DIAG_OBS;
+        result.word = WORD_SEL_W'(DIAG_OBS_WORD);
+      end
       default: ;
     endcase
     for (int word = 0; word < DIAG_DATA_WORDS; word++) begin
@@ -149,12 +160,18 @@ module wtn_acc_regs
 
   function automatic logic is_read_only(input reg_e sel);
     return sel inside {REG_ID, REG_STATUS, REG_PREDICT, REG_CYCLES, REG_FAIL_MAP, REG_ERR,
-        REG_DIAG, REG_MISR_LO, REG_MISR_HI, REG_COMP_STATUS, REG_DIAG_DATA};
+        REG_DIAG, REG_MISR_LO, REG_MISR_HI, REG_COMP_STATUS, REG_DIAG_DATA, REG_DIAG_OBS};
+  endfunction
+
+  // DIAG_OBS is read through the capture buffer port like a DIAG_DATA word
+  function automatic logic is_diag_read(input reg_e sel);
+    return sel inside {REG_DIAG_DATA, REG_DIAG_OBS};
   endfunction
 
   function automatic logic is_config(input reg_e sel);
     return sel inside {REG_CFG_SESSION, REG_CFG_CAPTURE, REG_CFG_QCH, REG_CFG_QTIMEOUT,
-        REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_CFG_SHIFT, REG_ATE_MASK};
+        REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_CFG_SHIFT, REG_ATE_MASK, REG_CFG_TP,
+        REG_ATE_TP};
   endfunction
 
   // decode of both ports
@@ -176,13 +193,13 @@ module wtn_acc_regs
       apb_decode.sel
   ) || (is_config(
       apb_decode.sel
-  ) && config_locked))) || (!access_write && apb_decode.sel == REG_DIAG_DATA && ctrl.status.busy);
+  ) && config_locked))) || (!access_write && is_diag_read(apb_decode.sel) && ctrl.status.busy);
 
   assign net_refused = (net_decode.sel == REG_NONE) || (net_write && (is_read_only(
       net_decode.sel
   ) || (is_config(
       net_decode.sel
-  ) && config_locked))) || (!net_write && net_decode.sel == REG_DIAG_DATA && ctrl.status.busy);
+  ) && config_locked))) || (!net_write && is_diag_read(net_decode.sel) && ctrl.status.busy);
 
   // The network starts an access only in a cycle without an APB access, so APB is applied
   // first when both meet. A network access that has started runs to its end beside APB.
@@ -241,9 +258,9 @@ module wtn_acc_regs
   logic apb_diag_waited;
   logic net_diag_waited;
 
-  assign apb_diag_read = access_valid && !access_write && apb_decode.sel == REG_DIAG_DATA
+  assign apb_diag_read = access_valid && !access_write && is_diag_read(apb_decode.sel)
       && !apb_refused;
-  assign net_diag_read = net_active && !net_write && net_decode.sel == REG_DIAG_DATA
+  assign net_diag_read = net_active && !net_write && is_diag_read(net_decode.sel)
       && !net_refused;
 
   always_ff @(posedge clk) begin
@@ -297,6 +314,9 @@ module wtn_acc_regs
       REG_CFG_SHIFT: return DATA_W'(cfg_shift);
       REG_ATE_MASK: return ate_mask[DATA_W*selected.word+:DATA_W];
       REG_DIAG_DATA: return diag.read_data;
+      REG_CFG_TP: return DATA_W'(cfg_tp);
+      REG_DIAG_OBS: return diag.read_data;
+      REG_ATE_TP: return ate_tp;
       default: return '0;
     endcase
   endfunction
@@ -366,6 +386,8 @@ module wtn_acc_regs
       cfg_otp <= CFG_OTP_RESET;
       cfg_diag_enable <= 1'b0;
       ate_mask <= '0;
+      cfg_tp <= CFG_TP_RESET;
+      ate_tp <= '0;
       diag_row <= '0;
       irq_enable <= '0;
       fault <= '0;
@@ -382,6 +404,8 @@ module wtn_acc_regs
           REG_CFG_OTP: cfg_otp <= otp_value;
           REG_CFG_DIAG: cfg_diag_enable <= write_data[0];
           REG_ATE_MASK: ate_mask[DATA_W*write_decode.word+:DATA_W] <= write_data;
+          REG_CFG_TP: cfg_tp <= cfg_tp_t'(write_data[$bits(cfg_tp_t)-1:0]);
+          REG_ATE_TP: ate_tp <= write_data;
           REG_DIAG_ROW: diag_row <= write_data[LEN_W-1:0];
           REG_IRQ_EN: irq_enable <= write_data[IRQ_W-1:0];
           default: ;
@@ -401,7 +425,9 @@ module wtn_acc_regs
           otp_base: cfg_otp_base,
           otp: cfg_otp,
           diag_enable: cfg_diag_enable,
-          ate_mask: ate_mask
+          ate_mask: ate_mask,
+          tp: cfg_tp,
+          ate_tp: ate_tp
       };
 
   assign fault_det = fault[FAULT_DET_BIT];

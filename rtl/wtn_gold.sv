@@ -23,7 +23,7 @@ module wtn_gold
   localparam int unsigned WORD_W = 32;
   localparam int unsigned DEPTH = 2;
   localparam int unsigned SET_WORD_W = $clog2(OTP_SET_WORDS);
-  localparam int unsigned RECORD_WORD_W = $clog2(OTP_SEED_WORDS);
+  localparam int unsigned RECORD_WORD_W = $clog2(OTP_SEED_WORDS_TP);
   localparam int unsigned SIG_DATA_WORDS = LFSR_WIDTH / WORD_W;
   localparam logic [WORD_W-1:0] CRC_INIT = '1;
 
@@ -57,6 +57,8 @@ module wtn_gold
   logic [LFSR_WIDTH-1:0] set_seed[DEPTH];
   logic [NUM_CHAINS-1:0] set_mask[DEPTH];
   logic [LFSR_WIDTH-1:0] set_golden[DEPTH];
+  logic [NUM_TP-1:0] set_tp_en[DEPTH];
+  logic [NUM_TP-1:0] set_obs_mask[DEPTH];
   logic set_head;
   logic set_tail;
   logic set_full;
@@ -82,6 +84,7 @@ module wtn_gold
   engine_e engine_state;
   engine_e engine_next;
   record_e job_record;
+  logic job_tp;
   record_e next_record;
   logic job_slot;
   logic [SLICE_W-1:0] job_slice;
@@ -142,8 +145,11 @@ module wtn_gold
   assign stream_pending = (stream_next != stream_count) & ~&int_valid;
 
   // record checks
-  assign record_last = (job_record == RECORD_SEED) ? record_word_t'(OTP_SEED_WORDS - 1)
-                                                   : record_word_t'(OTP_SIG_WORDS - 1);
+  always_comb begin
+    if (job_record != RECORD_SEED) record_last = record_word_t'(OTP_SIG_WORDS - 1);
+    else if (job_tp) record_last = record_word_t'(OTP_SEED_WORDS_TP - 1);
+    else record_last = record_word_t'(OTP_SEED_WORDS - 1);
+  end
   assign seed_zero = (job_record == RECORD_SEED) && (set_seed[job_slot] == '0);
   assign record_ok = !word_error && (word_index == record_last) && (word_data == ~crc_state)
       && !seed_zero;
@@ -206,7 +212,7 @@ module wtn_gold
           record_good = 1'b1;
           if (job_record == RECORD_SEED) begin
             next_record = RECORD_FINAL;
-            next_base   = set_word_t'(OTP_FINAL_WORD);
+            next_base   = set_word_t'(job_tp ? OTP_FINAL_WORD_TP : OTP_FINAL_WORD);
             engine_next = ENGINE_SETUP;
           end else begin
             engine_next = ENGINE_IDLE;
@@ -262,6 +268,7 @@ module wtn_gold
       enable <= 1'b0;
       otp_paddr <= '0;
       job_record <= RECORD_SEED;
+      job_tp <= 1'b0;
       job_slot <= 1'b0;
       job_slice <= '0;
       job_base <= '0;
@@ -314,7 +321,11 @@ module wtn_gold
       end else if (record_retry) begin
         job_attempt <= job_attempt + 1'b1;
       end
-      if (start_set) job_slot <= set_fill;
+      // the record layout of a set follows CFG_TP as its fetch starts
+      if (start_set) begin
+        job_slot <= set_fill;
+        job_tp <= ctrl.cfg.tp.enable;
+      end
       if (start_interval) job_slot <= int_tail;
 
       err_strobe <= record_fail;
@@ -334,6 +345,8 @@ module wtn_gold
         set_seed[entry]   <= '0;
         set_mask[entry]   <= '0;
         set_golden[entry] <= '0;
+        set_tp_en[entry] <= '0;
+        set_obs_mask[entry] <= '1;
         int_buffer[entry] <= '0;
       end
       int_valid <= '0;
@@ -351,14 +364,24 @@ module wtn_gold
           RECORD_SEED: begin
             if (word_index < record_word_t'(SIG_DATA_WORDS)) begin
               set_seed[job_slot][WORD_W*word_index+:WORD_W] <= word_data;
-            end else begin
+            end else if (word_index < record_word_t'(OTP_TP_EN_WORD)) begin
               set_mask[job_slot][WORD_W*(32'(word_index)-SIG_DATA_WORDS)+:WORD_W] <= word_data;
+            end else if (word_index == record_word_t'(OTP_TP_EN_WORD)) begin
+              set_tp_en[job_slot] <= word_data;
+            end else if (word_index == record_word_t'(OTP_TP_MASK_WORD)) begin
+              set_obs_mask[job_slot] <= word_data;
             end
           end
           RECORD_FINAL: set_golden[job_slot][WORD_W*word_index[0]+:WORD_W] <= word_data;
           RECORD_INTERVAL: int_buffer[job_slot][WORD_W*word_index[0]+:WORD_W] <= word_data;
           default: ;
         endcase
+      end
+
+      // without test points a set keeps no enables and masks every observation point
+      if (start_set) begin
+        set_tp_en[set_fill] <= '0;
+        set_obs_mask[set_fill] <= '1;
       end
 
       // record sets
@@ -422,6 +445,8 @@ module wtn_gold
   assign gold.rec_seed = set_seed[set_head];
   assign gold.rec_mask = set_mask[set_head];
   assign gold.rec_golden = set_golden[set_head];
+  assign gold.rec_tp_en = set_tp_en[set_head];
+  assign gold.rec_obs_mask = set_obs_mask[set_head];
 
   assign gold.int_ready = int_valid[int_head];
   assign gold.int_error = int_failed[int_head];

@@ -65,10 +65,12 @@ module wtn_net
       2'd0: return addr >= ADDR_CFG_SESSION && addr <= ADDR_CMD;
       2'd1: return addr >= ADDR_STATUS && addr <= ADDR_COMP_STATUS;
       2'd2:
-      return addr == ADDR_DIAG || addr == ADDR_DIAG_ROW || (addr >= ADDR_DIAG_DATA
+      return addr == ADDR_DIAG || addr == ADDR_DIAG_ROW || addr == ADDR_DIAG_OBS
+          || (addr >= ADDR_DIAG_DATA
           && addr <= ADDR_DIAG_DATA + apb_addr_t'(WORD_BYTES * (DIAG_DATA_WORDS - 1)));
       default:
-      return addr == ADDR_CFG_CAPTURE || addr == ADDR_CFG_SHIFT || (addr >= ADDR_ATE_MASK
+      return addr == ADDR_CFG_CAPTURE || addr == ADDR_CFG_SHIFT || addr == ADDR_CFG_TP
+          || addr == ADDR_ATE_TP || (addr >= ADDR_ATE_MASK
           && addr <= ADDR_ATE_MASK + apb_addr_t'(WORD_BYTES * (MASK_WORDS - 1)));
     endcase
   endfunction

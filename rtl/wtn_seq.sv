@@ -148,6 +148,7 @@ module wtn_seq
       .qtimeout(ctrl.cfg.qtimeout),
       .otp(ctrl.cfg.otp),
       .diag_enable(ctrl.cfg.diag_enable),
+      .tp(ctrl.cfg.tp),
       .ate_request(ctrl.ate_request),
       .ate_cfg(ctrl.ate_cfg),
       .busy(busy),
@@ -632,6 +633,10 @@ module wtn_seq
   assign misr.interval_sig = gold.int_sig;
   assign xctl.mask_load = slice_load;
   assign xctl.mask = gold.rec_mask;
+  assign xctl.tp_en = gold.rec_tp_en;
+  assign xctl.obs_mask = gold.rec_obs_mask;
+  assign xctl.tp_clear = x0_now;
+  assign xctl.ate = ate_active;
 
   // clock controller
   assign occ.func = func_on && !qch.enter;

@@ -16,6 +16,7 @@ module wtn_seq_cmd
     input logic [23:0] qtimeout,
     input cfg_otp_t otp,
     input logic diag_enable,
+    input cfg_tp_t tp,
 
     input logic ate_request,
     // every WARMUP value is valid, so that field stays unread
@@ -93,6 +94,7 @@ module wtn_seq_cmd
       .qtimeout(qtimeout),
       .otp(otp),
       .diag_enable(diag_enable),
+      .tp(tp),
       .done(check_done),
       .cfg_ok(check_ok),
       .predict(run_predict),

@@ -15,6 +15,7 @@ module wtn_seq_predict
     input logic [23:0] qtimeout,
     input cfg_otp_t otp,
     input logic diag_enable,
+    input cfg_tp_t tp,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic done,
@@ -28,7 +29,7 @@ module wtn_seq_predict
   localparam int unsigned BUDGET_W = 14;
   localparam int unsigned SLICE_LEN_W = 19;
   localparam int unsigned SESSION_W = 25;
-  localparam int unsigned RECORD_WORDS_SEED = OTP_SEED_WORDS + OTP_SIG_WORDS;
+  localparam int unsigned PREFETCH_WORDS_W = $clog2(OTP_PREFETCH_WORDS_TP + 1);
   localparam int unsigned RECORD_WORDS_INTERVAL = OTP_SIG_WORDS;
   localparam int unsigned FETCH_MARGIN = 16;
   localparam int unsigned PREDICT_FIXED = K_ENTER + K_EXIT_FIXED;
@@ -43,6 +44,7 @@ module wtn_seq_predict
   logic [7:0] reset_hold;
   logic [4:0] otp_attempts;
   logic [8:0] otp_access;
+  logic [PREFETCH_WORDS_W-1:0] prefetch_words;
   logic multi_slice;
   logic diag_check;
   logic fields_ok;
@@ -82,6 +84,8 @@ module wtn_seq_predict
       reset_hold <= qch_cfg.reset_hold;
       otp_attempts <= 5'(otp.retries) + 5'd1;
       otp_access <= 9'(otp.pready_timeout) + 9'd2;
+      // a slice's seed and final signature records, two words longer with test points
+      prefetch_words <= PREFETCH_WORDS_W'(tp.enable ? OTP_PREFETCH_WORDS_TP : OTP_PREFETCH_WORDS);
       multi_slice <= !single_slice && (session.mode == MODE_KEYON) && (session.slices > 1);
       diag_check <= diag_enable;
       fields_ok <= fields_ok_next;
@@ -93,6 +97,7 @@ module wtn_seq_predict
   logic [SLICE_LEN_W-1:0] capture_cycles;
   logic [BUDGET_W-1:0] otp_record_time;
   logic [BUDGET_W-1:0] interval_cycles;
+  logic [PREFETCH_WORDS_W-1:0] prefetch_words_2;
   logic [7:0] reset_hold_2;
   logic [SLICES_W-1:0] slice_count_2;
   logic multi_slice_2;
@@ -106,6 +111,7 @@ module wtn_seq_predict
     interval_cycles <= BUDGET_W'((BUDGET_W'(chain_len) + BUDGET_W'(window)) << $clog2(
         INTERVAL_PATS
     ));
+    prefetch_words_2 <= prefetch_words;
     reset_hold_2 <= reset_hold;
     slice_count_2 <= slice_count;
     multi_slice_2 <= multi_slice;
@@ -126,7 +132,8 @@ module wtn_seq_predict
 
   always_ff @(posedge clk) begin
     slice_length <= shift_cycles + capture_cycles + SLICE_LEN_W'(K_SLICE);
-    slice_budget <= SLICE_LEN_W'(otp_record_time * RECORD_WORDS_SEED) + SLICE_LEN_W'(FETCH_MARGIN);
+    slice_budget <= SLICE_LEN_W'(otp_record_time) * SLICE_LEN_W'(prefetch_words_2)
+        + SLICE_LEN_W'(FETCH_MARGIN);
     interval_budget <= BUDGET_W'(otp_record_time * RECORD_WORDS_INTERVAL) + BUDGET_W'(FETCH_MARGIN);
     interval_cycles_3 <= interval_cycles;
     reset_hold_3 <= reset_hold_2;

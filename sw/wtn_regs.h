@@ -25,8 +25,11 @@
 #define WTN_REG_MISR_HI 0x050u
 #define WTN_REG_COMP_STATUS 0x054u
 #define WTN_REG_CFG_SHIFT 0x058u
+#define WTN_REG_CFG_TP 0x05Cu
 #define WTN_REG_DIAG_DATA(n) (0x060u + 4u * (unsigned)(n))
+#define WTN_REG_DIAG_OBS 0x074u
 #define WTN_REG_ATE_MASK(n) (0x080u + 4u * (unsigned)(n))
+#define WTN_REG_ATE_TP 0x094u
 
 #define WTN_DIAG_DATA_WORDS 5u
 #define WTN_ATE_MASK_WORDS 5u
@@ -74,6 +77,14 @@
 #define WTN_CFG_SHIFT_PHASE_SHIFT 0u
 #define WTN_CFG_SHIFT_PHASE_MASK 0x0000000Fu
 #define WTN_CFG_SHIFT_RESET 0x00000000u
+
+/* CFG_TP: seed records carry test-point words, ATE sessions drive ATE_TP */
+#define WTN_CFG_TP_TP_ENABLE_SHIFT 0u
+#define WTN_CFG_TP_TP_ENABLE_MASK 0x00000001u
+#define WTN_CFG_TP_RESET 0x00000000u
+
+/* ATE_TP and DIAG_OBS, bit k = test point k */
+#define WTN_ATE_TP_RESET 0x00000000u
 
 /* CFG_QCH */
 #define WTN_CFG_QCH_RETRIES_SHIFT 0u

@@ -124,6 +124,28 @@ module wtn_regs_dump;
     field(name, mask);
   endtask
 
+  // DIAG_OBS reads the capture buffer port's observation word after one wait state
+  task automatic diag_obs_read();
+    logic [DATA_W-1:0] value;
+    @(negedge clk);
+    access_valid = 1'b1;
+    access_write = 1'b0;
+    access_addr  = ADDR_DIAG_OBS;
+    access_strb  = 4'hF;
+    #1;
+    if (access_ready || !diag_if.read || diag_if.read_word != DIAG_OBS_WORD)
+      $fatal(1, "DIAG_OBS read without its wait state on word %0d", DIAG_OBS_WORD);
+    @(posedge clk);
+    diag_if.read_data = 32'hA5C3_0F96;
+    @(negedge clk);
+    if (!access_ready || access_error) $fatal(1, "DIAG_OBS read not completed");
+    value = access_rdata;
+    if (value != 32'hA5C3_0F96) $fatal(1, "DIAG_OBS read 0x%08x", value);
+    access_valid = 1'b0;
+    diag_if.read_data = '0;
+    @(negedge clk);
+  endtask
+
   // bit of a sticky register that one event sets
   task automatic event_bit(string name, apb_addr_t addr, int event_index);
     logic [DATA_W-1:0] value;
@@ -140,6 +162,7 @@ module wtn_regs_dump;
   cfg_session_t session;
   cfg_capture_t capture;
   cfg_shift_t shift;
+  cfg_tp_t tp;
   cfg_qch_t qch;
   cfg_otp_t otp;
   status_t status;
@@ -196,6 +219,9 @@ module wtn_regs_dump;
     entry("REG_MISR_HI", FIELD_W'(ADDR_MISR_HI));
     entry("REG_COMP_STATUS", FIELD_W'(ADDR_COMP_STATUS));
     entry("REG_CFG_SHIFT", FIELD_W'(ADDR_CFG_SHIFT));
+    entry("REG_CFG_TP", FIELD_W'(ADDR_CFG_TP));
+    entry("REG_DIAG_OBS", FIELD_W'(ADDR_DIAG_OBS));
+    entry("REG_ATE_TP", FIELD_W'(ADDR_ATE_TP));
     for (int word = 0; word < MASK_WORDS; word++) begin
       entry($sformatf("REG_DIAG_DATA%0d", word), FIELD_W'(ADDR_DIAG_DATA) + FIELD_W'(4 * word));
       entry($sformatf("REG_ATE_MASK%0d", word), FIELD_W'(ADDR_ATE_MASK) + FIELD_W'(4 * word));
@@ -241,6 +267,10 @@ module wtn_regs_dump;
     shift = '0;
     shift.phase = '1;
     field("CFG_SHIFT_PHASE", FIELD_W'(shift));
+
+    tp = '0;
+    tp.enable = '1;
+    field("CFG_TP_TP_ENABLE", FIELD_W'(tp));
 
     qch = '0;
     qch.retries = '1;
@@ -368,6 +398,8 @@ module wtn_regs_dump;
     reset_value("CFG_OTP", ADDR_CFG_OTP);
     reset_value("CFG_DIAG", ADDR_CFG_DIAG);
     reset_value("CFG_SHIFT", ADDR_CFG_SHIFT);
+    reset_value("CFG_TP", ADDR_CFG_TP);
+    reset_value("ATE_TP", ADDR_ATE_TP);
     writable("CFG_SESSION", ADDR_CFG_SESSION);
     access (1'b0, ADDR_CFG_SESSION, '0, row_mask);
     if (row_mask != DATA_W'(ctrl.cfg.session)) $fatal(1, "CFG_SESSION differs from cfg.session");
@@ -380,6 +412,13 @@ module wtn_regs_dump;
     writable("CFG_SHIFT", ADDR_CFG_SHIFT);
     access (1'b0, ADDR_CFG_SHIFT, '0, row_mask);
     if (row_mask != DATA_W'(ctrl.cfg.shift)) $fatal(1, "CFG_SHIFT differs from cfg.shift");
+    writable("CFG_TP", ADDR_CFG_TP);
+    access (1'b0, ADDR_CFG_TP, '0, row_mask);
+    if (row_mask != DATA_W'(ctrl.cfg.tp)) $fatal(1, "CFG_TP differs from cfg.tp");
+    writable("ATE_TP", ADDR_ATE_TP);
+    access (1'b0, ADDR_ATE_TP, '0, row_mask);
+    if (row_mask != ctrl.cfg.ate_tp) $fatal(1, "ATE_TP differs from cfg.ate_tp");
+    diag_obs_read();
     writable("IRQ_EN", ADDR_IRQ_EN);
     writable("DIAG_ROW", ADDR_DIAG_ROW);
     access (1'b0, ADDR_DIAG_ROW, '0, row_mask);

@@ -21,6 +21,7 @@ module wtn_acc_chk
     input logic cmd_done,
     input logic cmd_refused,
     input logic busy,
+    input logic diag_pending,
     input logic ev_done,
     input logic ev_err,
     input logic ev_diag,
@@ -48,7 +49,10 @@ module wtn_acc_chk
     input logic net_commit,
     input logic apb_diag_read,
     input logic net_diag_read,
-    input logic net_diag_waited
+    input logic net_diag_waited,
+    input logic diag_strobe,
+    input logic [DIAG_WORD_W-1:0] diag_word,
+    input logic [31:0] diag_data
 );
 
   logic cmd_write;
@@ -57,8 +61,8 @@ module wtn_acc_chk
   logic [31:0] cmd_wait;
 
   assign cmd_write = pwrite && paddr == ADDR_CMD && pstrb == 4'hF;
-  assign diag_read = !pwrite && paddr >= ADDR_DIAG_DATA
-      && paddr < ADDR_DIAG_DATA + apb_addr_t'(4 * NUM_CHAINS / 32);
+  assign diag_read = !pwrite && ((paddr >= ADDR_DIAG_DATA
+      && paddr < ADDR_DIAG_DATA + apb_addr_t'(4 * NUM_CHAINS / 32)) || paddr == ADDR_DIAG_OBS);
   assign complete = psel && penable && pready;
 
   // reset, also at the edge after rst_sys_n was sampled low, before rst has risen
@@ -102,6 +106,26 @@ module wtn_acc_chk
   a_diag_one_wait_state :
   assert property (@(posedge clk) disable iff (rst || !rst_sys_n)
       psel && penable && diag_read && !pready |=> pready);
+
+  a_diag_read_busy :
+  assert property (@(posedge clk) disable iff (rst) complete && diag_read && busy |-> pslverr);
+
+  // DIAG_OBS: word DIAG_OBS_WORD of the capture buffer port, returned after its wait state
+  a_diag_obs_word :
+  assert property (@(posedge clk) disable iff (rst || !rst_sys_n)
+      psel && penable && !pwrite && paddr == ADDR_DIAG_OBS && !pready && $past(
+      rst_sys_n
+  ) |-> diag_strobe
+      && diag_word == DIAG_OBS_WORD);
+
+  a_diag_obs_data :
+  assert property (@(posedge clk) disable iff (rst)
+      complete && !pwrite && paddr == ADDR_DIAG_OBS && !pslverr |-> prdata == diag_data);
+
+  a_tp_write_locked :
+  assert property (@(posedge clk) disable iff (rst)
+      complete && pwrite && (paddr == ADDR_CFG_TP || paddr == ADDR_ATE_TP)
+      && (busy || diag_pending || cmd_valid) |-> pslverr);
 
   a_slverr_on_completion :
   assert property (@(posedge clk) disable iff (rst) pslverr |-> complete);
@@ -240,6 +264,7 @@ bind wtn_acc wtn_acc_chk u_acc_chk (
     .cmd_done       (ctrl.cmd_done),
     .cmd_refused    (ctrl.cmd_refused),
     .busy           (ctrl.status.busy),
+    .diag_pending   (ctrl.status.diag_pending),
     .ev_done        (ctrl.ev_done),
     .ev_err         (ctrl.ev_err),
     .ev_diag        (diag.ev_diag),
@@ -264,5 +289,8 @@ bind wtn_acc wtn_acc_chk u_acc_chk (
     .net_commit     (u_regs.net_commit),
     .apb_diag_read  (u_regs.apb_diag_read),
     .net_diag_read  (u_regs.net_diag_read),
-    .net_diag_waited(u_regs.net_diag_waited)
+    .net_diag_waited(u_regs.net_diag_waited),
+    .diag_strobe    (diag.read),
+    .diag_word      (diag.read_word),
+    .diag_data      (diag.read_data)
 );

@@ -28,7 +28,20 @@ module wtn_cover
     input logic clk_tst,
     input logic rst_tst_n,
     input logic group_clk,
-    input logic ate_on_tst
+    input logic ate_on_tst,
+    input logic seed_record,
+    input logic check_fields_ok,
+    input logic check_multi_slice,
+    input logic [18:0] check_slice_length,
+    input logic check_diag,
+    input logic [13:0] check_interval_cycles,
+    input logic [13:0] check_interval_budget,
+    input logic diag_read,
+    input logic [DIAG_WORD_W-1:0] diag_read_word,
+    input logic net_valid,
+    input logic net_ready,
+    input logic net_error,
+    input apb_addr_t net_addr
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -43,6 +56,8 @@ module wtn_cover
   logic [4:0] train;
   logic los_window;
   logic los_window_past;
+  logic [31:0] budget_without_tp;
+  logic net_done;
 
   assign abort_taken = cmd_valid && cmd_done && cmd.op == CMD_ABORT;
   assign run_taken = cmd_valid && (cmd.op == CMD_RUN || cmd.op == CMD_RUN_SLICE);
@@ -281,6 +296,28 @@ module wtn_cover
   diag_reset_running :
   cover property (@(posedge clk) rst && !rst_past && status.diag_session);
 
+  // test points: a session, a KEYON that only the longer prefetch budget refuses, a retried
+  // seed record, a DIAG_OBS read and network accesses to CFG_TP and ATE_TP
+  assign budget_without_tp = (32'(cfg.otp.retries) + 1) * OTP_PREFETCH_WORDS
+      * (32'(cfg.otp.pready_timeout) + 2) + 16;
+  assign net_done = net_valid && net_ready && !net_error;
+
+  tp_session :
+  cover property (@(posedge clk) disable iff (rst) session_start && cfg.tp.enable);
+  tp_budget_refused :
+  cover property (@(posedge clk) disable iff (rst)
+      cfg_error && cfg.tp.enable && check_fields_ok && check_multi_slice
+      && 32'(check_slice_length) >= budget_without_tp
+      && (!check_diag || check_interval_cycles >= check_interval_budget));
+  tp_seed_retry :
+  cover property (@(posedge clk) disable iff (rst) record_retry && seed_record && cfg.tp.enable);
+  diag_obs_read :
+  cover property (@(posedge clk) disable iff (rst) diag_read && diag_read_word == DIAG_OBS_WORD);
+  net_cfg_tp :
+  cover property (@(posedge clk) disable iff (rst) net_done && net_addr == ADDR_CFG_TP);
+  net_ate_tp :
+  cover property (@(posedge clk) disable iff (rst) net_done && net_addr == ADDR_ATE_TP);
+
 endmodule
 
 bind wtn_top wtn_cover u_cover (
@@ -309,5 +346,18 @@ bind wtn_top wtn_cover u_cover (
     .clk_tst(clk_tst),
     .rst_tst_n(rst_tst_n),
     .group_clk(dom_clk[0]),
-    .ate_on_tst(occ_if.ate_on_tst)
+    .ate_on_tst(occ_if.ate_on_tst),
+    .seed_record(u_gold.job_record == 2'd0),
+    .check_fields_ok(u_seq.u_cmd.u_predict.fields_ok_4),
+    .check_multi_slice(u_seq.u_cmd.u_predict.multi_slice_3),
+    .check_slice_length(u_seq.u_cmd.u_predict.slice_length),
+    .check_diag(u_seq.u_cmd.u_predict.diag_enable_3),
+    .check_interval_cycles(u_seq.u_cmd.u_predict.interval_cycles_3),
+    .check_interval_budget(u_seq.u_cmd.u_predict.interval_budget),
+    .diag_read(diag_if.read),
+    .diag_read_word(diag_if.read_word),
+    .net_valid(u_acc.u_regs.net_valid),
+    .net_ready(u_acc.u_regs.net_ready),
+    .net_error(u_acc.u_regs.net_error),
+    .net_addr(u_acc.u_regs.net_addr)
 );

@@ -22,6 +22,8 @@ module wtn_gold_chk
     input logic [LFSR_WIDTH-1:0] rec_seed,
     input logic [NUM_CHAINS-1:0] rec_mask,
     input logic [LFSR_WIDTH-1:0] rec_golden,
+    input logic [NUM_TP-1:0] rec_tp_en,
+    input logic [NUM_TP-1:0] rec_obs_mask,
     input logic int_start,
     input logic [INTERVAL_W:0] int_count,
     input logic int_consume,
@@ -35,11 +37,23 @@ module wtn_gold_chk
 
     input logic [1:0] set_valid,
     input logic set_head,
+    input logic [1:0] job_record,
+    input logic [3:0] word_index,
+    input logic word_valid,
+    input logic record_good,
     input logic [3:0] otp_retries,
-    input logic [7:0] otp_timeout
+    input logic [7:0] otp_timeout,
+    input logic [29:0] otp_base,
+    input logic tp_enable
 );
 
-  localparam int unsigned SET_WORDS = OTP_SEED_WORDS + OTP_SIG_WORDS;
+  localparam logic [1:0] JOB_SEED = 2'd0;
+  localparam logic [1:0] JOB_FINAL = 2'd1;
+
+  logic [31:0] set_words;
+  logic [31:0] seed_words;
+  logic [31:0] final_word;
+  logic [31:0] set_word;
 
   logic budget_armed;
   logic [31:0] budget_count;
@@ -98,6 +112,34 @@ module wtn_gold_chk
   a_transfer_is_busy :
   assert property (@(posedge clk) disable iff (rst) otp_psel |-> busy);
 
+  // record layout: with CFG_TP.TP_ENABLE the seed record has ten words and the final
+  // signature record follows it
+  assign seed_words = tp_enable ? OTP_SEED_WORDS_TP : OTP_SEED_WORDS;
+  assign final_word = tp_enable ? OTP_FINAL_WORD_TP : OTP_FINAL_WORD;
+  assign set_words = tp_enable ? OTP_PREFETCH_WORDS_TP : OTP_PREFETCH_WORDS;
+  assign set_word = 32'((otp_paddr - {otp_base, 2'b00}) >> 2) % OTP_SET_WORDS;
+
+  a_seed_record_reads :
+  assert property (@(posedge clk) disable iff (rst)
+      otp_psel && !otp_penable && job_record == JOB_SEED |-> set_word < seed_words);
+
+  a_final_record_reads :
+  assert property (@(posedge clk) disable iff (rst)
+      otp_psel && !otp_penable && job_record == JOB_FINAL |-> set_word >= final_word
+      && set_word < final_word + OTP_SIG_WORDS);
+
+  a_seed_word_index :
+  assert property (@(posedge clk) disable iff (rst)
+      word_valid && job_record == JOB_SEED |-> 32'(word_index) < seed_words);
+
+  a_seed_record_whole :
+  assert property (@(posedge clk) disable iff (rst)
+      record_good && job_record == JOB_SEED |-> 32'(word_index) == seed_words - 1);
+
+  a_tp_words_clear :
+  assert property (@(posedge clk) disable iff (rst)
+      rec_ready && !tp_enable |-> rec_tp_en == '0 && rec_obs_mask == '1);
+
   // record-set queue
   a_queue_packed :
   assert property (@(posedge clk) disable iff (rst) set_valid[~set_head] |-> set_valid[set_head]);
@@ -121,6 +163,10 @@ module wtn_gold_chk
       rec_mask
   ) && $stable(
       rec_golden
+  ) && $stable(
+      rec_tp_en
+  ) && $stable(
+      rec_obs_mask
   ));
 
   // interval buffer
@@ -140,7 +186,7 @@ module wtn_gold_chk
 
   // fetch budgets, counted from a request that finds the fetch engine idle
   // a record set requested with the stream start is fetched ahead of it
-  assign budget_limit = (32'(otp_retries) + 1) * SET_WORDS * (32'(otp_timeout) + 2) + 16;
+  assign budget_limit = (32'(otp_retries) + 1) * set_words * (32'(otp_timeout) + 2) + 16;
   assign interval_limit = (32'(otp_retries) + 1) * OTP_SIG_WORDS * (32'(otp_timeout) + 2) + 16;
   assign interval_window = interval_limit + (interval_after_set ? budget_limit : '0);
   assign primed_window = 2 * interval_limit + (primed_after_set ? budget_limit : '0);
@@ -215,6 +261,8 @@ module wtn_gold_chk
   cover property (@(posedge clk) disable iff (rst) err_now);
   c_open_transfer :
   cover property (@(posedge clk) disable iff (rst) $rose(otp_open));
+  c_tp_record :
+  cover property (@(posedge clk) disable iff (rst) tp_enable && $rose(rec_ready) && !rec_error);
 
 endmodule
 
@@ -238,6 +286,8 @@ bind wtn_gold wtn_gold_chk u_gold_chk (
     .rec_seed   (gold.rec_seed),
     .rec_mask   (gold.rec_mask),
     .rec_golden (gold.rec_golden),
+    .rec_tp_en  (gold.rec_tp_en),
+    .rec_obs_mask(gold.rec_obs_mask),
     .int_start  (gold.int_start),
     .int_count  (gold.int_count),
     .int_primed (gold.int_primed),
@@ -250,6 +300,12 @@ bind wtn_gold wtn_gold_chk u_gold_chk (
     .err_now    (gold.err_now),
     .set_valid  (set_valid),
     .set_head   (set_head),
+    .job_record (job_record),
+    .word_index (word_index),
+    .word_valid (word_valid),
+    .record_good(record_good),
     .otp_retries(ctrl.cfg.otp.retries),
-    .otp_timeout(ctrl.cfg.otp.pready_timeout)
+    .otp_timeout(ctrl.cfg.otp.pready_timeout),
+    .otp_base   (ctrl.cfg.otp_base),
+    .tp_enable  (ctrl.cfg.tp.enable)
 );

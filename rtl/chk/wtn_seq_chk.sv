@@ -49,7 +49,22 @@ module wtn_seq_chk
     input logic ate_start,
     input logic ate_refuse,
     input logic window,
-    input logic [5:0] window_step
+    input logic [5:0] window_step,
+    // whole register structs, reserved fields unread
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_session_t session,
+    input cfg_otp_t otp,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic tp_enable,
+    input logic mask_load,
+    input logic [NUM_TP-1:0] xctl_tp_en,
+    input logic [NUM_TP-1:0] xctl_obs_mask,
+    input logic [NUM_TP-1:0] rec_tp_en,
+    input logic [NUM_TP-1:0] rec_obs_mask,
+    input logic tp_clear,
+    input logic xctl_ate,
+    input logic qch_enter,
+    input logic exit_phase
 );
 
   localparam int unsigned WAIT_W = $clog2(CMD_MAX_WAIT + 2);
@@ -59,6 +74,9 @@ module wtn_seq_chk
   logic los;
   logic [WINDOW_COUNT_W-1:0] window_count;
   logic [WINDOW_COUNT_W-1:0] window_limit;
+  logic [31:0] slice_length;
+  logic [31:0] prefetch_budget;
+  logic keyon_run;
 
   // capture window W of an lbist session: the longest unmasked train, or the sum of the staggered
   // ones, plus four settle cycles in launch-on-capture, and three cycles in launch-on-shift
@@ -231,6 +249,43 @@ module wtn_seq_chk
   // record queue
   assert property (@(posedge clk) disable iff (rst) gold_consume |-> (rec_ready && !rec_error));
 
+  // test points: the slice's words go to xctl with its chain mask, every x0 clears the
+  // enables, and the ate level spans the ate session
+  a_tp_words_at_load :
+  assert property (@(posedge clk) disable iff (rst)
+    mask_load |-> prpg_load && xctl_tp_en == rec_tp_en && xctl_obs_mask == rec_obs_mask);
+
+  a_tp_load_lbist :
+  assert property (@(posedge clk) disable iff (rst) mask_load |-> !ate_session && !tp_clear);
+
+  a_tp_clear_at_x0 :
+  assert property (@(posedge clk) disable iff (rst) tp_clear == exit);
+
+  a_tp_clear_before_exit :
+  assert property (@(posedge clk) disable iff (rst) $rose(exit_phase) |-> $past(tp_clear));
+
+  a_tp_ate_level :
+  assert property (@(posedge clk) disable iff (rst) xctl_ate == (ate_session && busy));
+
+  a_tp_ate_at_enter :
+  assert property (@(posedge clk) disable iff (rst) (qch_enter && ate_session) |=> xctl_ate);
+
+  // prefetch budget of a multi-slice KEYON: R = 11 words, or 13 with TP_ENABLE
+  assign slice_length = (32'(session.pats) + 1) * 32'(session.chain_len)
+      + 32'(session.pats) * 32'(window_of(capture)) + 32'(K_SLICE);
+  assign prefetch_budget = (32'(otp.retries) + 1)
+      * (tp_enable ? OTP_PREFETCH_WORDS_TP : OTP_PREFETCH_WORDS)
+      * (32'(otp.pready_timeout) + 2) + 16;
+  assign keyon_run = (cmd_op == CMD_RUN) && (session.mode == MODE_KEYON) && (session.slices > 1);
+
+  a_budget_accept :
+  assert property (@(posedge clk) disable iff (rst)
+    (run_accept && keyon_run) |-> (slice_length >= prefetch_budget));
+
+  a_budget_refuse :
+  assert property (@(posedge clk) disable iff (rst)
+    (cmd_done && keyon_run && (slice_length < prefetch_budget)) |-> cmd_refused);
+
   assert property (@(posedge clk) disable iff (rst) !(gold_fetch && gold_cancel));
 
   assert property (@(posedge clk) disable iff (rst) !(gold_consume && gold_cancel));
@@ -286,5 +341,17 @@ bind wtn_seq wtn_seq_chk u_seq_chk (
     .ate_start(ctrl.ate_request && ctrl.ate_cfg.start && !ctrl.ate_cfg.stop),
     .ate_refuse(ate_refuse),
     .window(state == SEQ_CAPTURE),
-    .window_step(step)
+    .window_step(step),
+    .session(ctrl.cfg.session),
+    .otp(ctrl.cfg.otp),
+    .tp_enable(ctrl.cfg.tp.enable),
+    .mask_load(xctl.mask_load),
+    .xctl_tp_en(xctl.tp_en),
+    .xctl_obs_mask(xctl.obs_mask),
+    .rec_tp_en(gold.rec_tp_en),
+    .rec_obs_mask(gold.rec_obs_mask),
+    .tp_clear(xctl.tp_clear),
+    .xctl_ate(xctl.ate),
+    .qch_enter(qch.enter),
+    .exit_phase(state == SEQ_EXIT)
 );

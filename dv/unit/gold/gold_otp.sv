@@ -32,6 +32,8 @@ module gold_otp
   int unsigned errors;
   bit verbose;
   bit reset_active;
+  // the image and the block use the CFG_TP.TP_ENABLE record layout
+  bit tp;
 
   // per-record fault plan, indexed by attempt
   fail_e plan[RECORDS][MAX_ATTEMPTS];
@@ -39,7 +41,7 @@ module gold_otp
 
   // per-record attempt tracking
   int unsigned attempt[RECORDS];
-  logic [7:0] words_read[RECORDS];
+  logic [15:0] words_read[RECORDS];
   bit attempt_failed[RECORDS];
   bit record_good[RECORDS];
 
@@ -74,14 +76,19 @@ module gold_otp
   endfunction
 
   function automatic int record_words(input int record);
-    return (record % RECORDS_PER_SET == 0) ? OTP_SEED_WORDS : OTP_SIG_WORDS;
+    if (record % RECORDS_PER_SET != 0) return OTP_SIG_WORDS;
+    return tp ? OTP_SEED_WORDS + 2 : OTP_SEED_WORDS;
+  endfunction
+
+  function automatic int final_start();
+    return tp ? OTP_FINAL_WORD + 2 : OTP_FINAL_WORD;
   endfunction
 
   function automatic int first_word(input int record);
     int kind;
     kind = record % RECORDS_PER_SET;
     if (kind == 0) return OTP_SEED_WORD;
-    if (kind == 1) return OTP_FINAL_WORD;
+    if (kind == 1) return final_start();
     return OTP_INTERVAL_WORD + 3 * (kind - 2);
   endfunction
 
@@ -107,12 +114,12 @@ module gold_otp
     if (offset[1:0] != 2'b00 || offset >= SETS * 1024) return -1;
     set  = offset / 1024;
     word = (offset % 1024) / 4;
-    if (word < OTP_FINAL_WORD) begin
+    if (word < final_start()) begin
       word_index = word;
       return set * RECORDS_PER_SET;
     end
-    if (word < OTP_FINAL_WORD + OTP_SIG_WORDS) begin
-      word_index = word - OTP_FINAL_WORD;
+    if (word < final_start() + OTP_SIG_WORDS) begin
+      word_index = word - final_start();
       return set * RECORDS_PER_SET + 1;
     end
     if (word >= OTP_INTERVAL_WORD && word < OTP_INTERVAL_WORD + 3 * MAX_INTERVALS) begin
@@ -141,7 +148,16 @@ module gold_otp
   endfunction
 
   function automatic logic [63:0] final_of(input int slice);
-    return {image_word(slice, 9), image_word(slice, 8)};
+    return {image_word(slice, final_start() + 1), image_word(slice, final_start())};
+  endfunction
+
+  // test-point words of the seed record, 0 and all ones where the layout has none
+  function automatic logic [31:0] tp_en_of(input int slice);
+    return tp ? image_word(slice, 7) : '0;
+  endfunction
+
+  function automatic logic [31:0] obs_mask_of(input int slice);
+    return tp ? image_word(slice, 8) : '1;
   endfunction
 
   function automatic logic [63:0] interval_of(input int slice, input int interval);
@@ -151,10 +167,12 @@ module gold_otp
   // zero-seed record with a valid crc over the same mask
   function automatic logic [31:0] zero_seed_word(input int slice, input int word);
     logic [31:0] words[$];
+    int unsigned crc_word;
+    crc_word = record_words(seed_record(slice)) - 1;
     if (word < 2) return 32'h0;
-    if (word < 7) return image_word(slice, word);
+    if (word < crc_word) return image_word(slice, word);
     words = {32'h0, 32'h0};
-    for (int n = 2; n < 7; n++) words.push_back(image_word(slice, n));
+    for (int n = 2; n < crc_word; n++) words.push_back(image_word(slice, n));
     return crc32(words);
   endfunction
 
@@ -201,6 +219,7 @@ module gold_otp
     reads = 0;
     verbose = 0;
     reset_active = 0;
+    tp = 0;
     in_access = 0;
     pready = 0;
     pslverr = 0;
@@ -318,7 +337,7 @@ module gold_otp
         end
         words_read[record][word_index] = 1'b1;
         if (access_fault) attempt_failed[record] = 1;
-        if (words_read[record] == (8'hFF >> (8 - record_words(record))) && !attempt_failed[record])
+        if (words_read[record] == (16'hFFFF >> (16 - record_words(record))) && !attempt_failed[record])
           record_good[record] = 1;
       end
     end

@@ -79,9 +79,12 @@ module gold_tb;
   // configuration
   int unsigned retries;
   int unsigned pready_timeout;
+  // CFG_TP.TP_ENABLE, for the tests named tp_*
+  bit tp_mode;
+  logic [31:0] tp_image[32*OTP_SET_WORDS];
 
   function automatic int unsigned set_budget();
-    return (retries + 1) * 11 * (pready_timeout + 2) + 16;
+    return (retries + 1) * (tp_mode ? 13 : 11) * (pready_timeout + 2) + 16;
   endfunction
 
   function automatic int unsigned interval_budget();
@@ -100,7 +103,9 @@ module gold_tb;
     ctrl_if.cfg.otp_base = base[31:2];
     ctrl_if.cfg.otp.retries = 4'(new_retries);
     ctrl_if.cfg.otp.pready_timeout = 8'(new_timeout);
+    ctrl_if.cfg.tp.enable = tp_mode;
     otp.base = base;
+    otp.tp = tp_mode;
   endtask
 
   // record-set scoreboard
@@ -113,6 +118,8 @@ module gold_tb;
     logic [LFSR_WIDTH-1:0] seed;
     logic [NUM_CHAINS-1:0] mask;
     logic [LFSR_WIDTH-1:0] golden;
+    logic [NUM_TP-1:0] tp_en;
+    logic [NUM_TP-1:0] obs_mask;
     bit error_seen;
   } set_t;
 
@@ -217,6 +224,8 @@ module gold_tb;
           pending[0].seed = gold_if.rec_seed;
           pending[0].mask = gold_if.rec_mask;
           pending[0].golden = gold_if.rec_golden;
+          pending[0].tp_en = gold_if.rec_tp_en;
+          pending[0].obs_mask = gold_if.rec_obs_mask;
           last_ready_cycle = cycle;
           slice = pending[0].slice;
           if (gold_if.rec_slice != 5'(slice))
@@ -238,6 +247,11 @@ module gold_tb;
                   $sformatf(
                   "slice %0d golden %h, expected %h", slice, gold_if.rec_golden, otp.final_of(slice)
                   ));
+            if (gold_if.rec_tp_en != otp.tp_en_of(slice) ||
+                gold_if.rec_obs_mask != otp.obs_mask_of(slice))
+              error($sformatf("slice %0d tp_en %h obs_mask %h, expected %h %h", slice,
+                              gold_if.rec_tp_en, gold_if.rec_obs_mask, otp.tp_en_of(slice),
+                              otp.obs_mask_of(slice)));
           end
           if (check_deadlines && pending[0].deadline != 0 && cycle > pending[0].deadline)
             error(
@@ -246,7 +260,8 @@ module gold_tb;
                 ));
         end else begin
           if (gold_if.rec_seed != pending[0].seed || gold_if.rec_mask != pending[0].mask ||
-              gold_if.rec_golden != pending[0].golden || gold_if.rec_slice != 5'(pending[0].slice))
+              gold_if.rec_golden != pending[0].golden || gold_if.rec_slice != 5'(pending[0].slice) ||
+              gold_if.rec_tp_en != pending[0].tp_en || gold_if.rec_obs_mask != pending[0].obs_mask)
             error("record-set head changed while rec_ready");
         end
       end else if (pending.size() > 0 && pending[0].seen && !gold_if.cancel) begin
@@ -562,6 +577,15 @@ module gold_tb;
         if (otp.crc32(words) != otp.image_word(s, 18 + 3 * k))
           error($sformatf("interval %0d crc of set %0d", k, s));
       end
+
+      // the test-point image: nine data words in the seed record, the final record at word 10
+      words = {};
+      for (int n = 0; n < 9; n++) words.push_back(tp_image[s*OTP_SET_WORDS+n]);
+      if (otp.crc32(words) != tp_image[s*OTP_SET_WORDS+9])
+        error($sformatf("test-point seed record crc of set %0d", s));
+      words = {tp_image[s*OTP_SET_WORDS+10], tp_image[s*OTP_SET_WORDS+11]};
+      if (otp.crc32(words) != tp_image[s*OTP_SET_WORDS+12])
+        error($sformatf("test-point final record crc of set %0d", s));
     end
   endtask
 
@@ -718,6 +742,47 @@ module gold_tb;
     fetch((slice + 1) % 32);
     wait_idle(4000);
     if (sets_delivered != 1) error("no record set delivered after the timeout");
+  endtask
+
+  // a corrupt or refused test-point word or crc is retried from word 0, and one in every
+  // attempt fails the set
+  task automatic test_tp_words();
+    configure($urandom_range(1, 4), $urandom_range(2, 16), random_base());
+    otp.wait_max = pready_timeout - 1;
+    auto_consume = 1;
+    consume_delay_max = 5;
+    check_deadlines = 1;
+    for (int n = 0; n < 12; n++) begin
+      int slice;
+      int record;
+      int unsigned failures;
+      bit exhaust;
+      slice = n * 2 + $urandom_range(1);
+      record = otp.seed_record(slice);
+      exhaust = n % 4 == 3;
+      failures = exhaust ? retries + 1 : $urandom_range(1, retries);
+      for (int a = 0; a < failures; a++) begin
+        otp.plan[record][a] = (n + a) % 2 ? FAIL_SLVERR : FAIL_CORRUPT;
+        otp.plan_word[record][a] = 7 + (n + a) % 3;
+      end
+      // a retried final record, read from word 10 on
+      if (n % 3 == 1) plan_record(otp.final_record(slice), $urandom_range(1, retries), -1);
+      expect_good[slice] = !exhaust;
+      fetch(slice);
+      wait_idle(4 * set_budget());
+      repeat (20) tick();
+      check_attempts(record, failures - exhaust);
+      if (err_now_count[slice] != exhaust)
+        error($sformatf("slice %0d: %0d err_now strobes, expected %0d", slice, err_now_count[slice],
+                        exhaust));
+      if (exhaust) begin
+        cancel();
+        repeat (4) tick();
+      end
+      expect_good[slice] = 1;
+    end
+    if (sets_delivered != 9) error($sformatf("%0d record sets delivered, expected 9", sets_delivered));
+    if (sets_failed != 3) error($sformatf("%0d failed record sets seen, expected 3", sets_failed));
   endtask
 
   task automatic test_budget_worst();
@@ -1185,12 +1250,17 @@ module gold_tb;
     if (!$value$plusargs("image=%s", image_file)) $fatal(1, "no +image");
     if ($test$plusargs("verbose")) otp.verbose = 1;
     void'($urandom(seed));
+    // tests named tp_<test> run <test> with CFG_TP.TP_ENABLE set on the test-point image
+    tp_mode = test_name.len() > 3 && test_name.substr(0, 2) == "tp_";
+    $readmemh({image_file.substr(0, image_file.len() - 5), "_tp.hex"}, tp_image);
     $readmemh(image_file, otp.image);
+    if (tp_mode) otp.image = tp_image;
     configure(2, 16, '0);
     reset_dut();
 
-    case (test_name)
+    case (tp_mode ? test_name.substr(3, test_name.len() - 1) : test_name)
       "crc_vector": test_crc_vector();
+      "words": if (tp_mode) test_tp_words(); else error("words runs as tp_words");
       "fetch_basic": test_fetch_basic();
       "prefetch_order": test_prefetch_order();
       "retry_slverr": test_retry(FAIL_SLVERR);

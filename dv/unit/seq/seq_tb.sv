@@ -20,6 +20,7 @@ module seq_tb;
   logic dom_iso_en;
   logic dom_hold_en;
   logic dom_mem_bypass;
+  logic [NUM_TP-1:0] dom_tp_en;
 
   wtn_ctrl_if ctrl_if ();
   wtn_gold_if gold_if ();
@@ -69,7 +70,8 @@ module seq_tb;
       .dom_test_mode(dom_test_mode),
       .dom_iso_en(dom_iso_en),
       .dom_hold_en(dom_hold_en),
-      .dom_mem_bypass(dom_mem_bypass)
+      .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en(dom_tp_en)
   );
 
   initial begin
@@ -87,6 +89,8 @@ module seq_tb;
   bit strict_abort_unload;
   bit force_los;
   bit force_phase;
+  bit force_tp;
+  logic [NUM_TP-1:0] force_ate_tp;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -181,6 +185,12 @@ module seq_tb;
     logic ate_ended;
     logic ate_request;
     comp_status_t comp_status;
+    logic mask_load;
+    logic [NUM_TP-1:0] tp_en;
+    logic [NUM_TP-1:0] obs_mask;
+    logic tp_clear;
+    logic xctl_ate;
+    logic [NUM_TP-1:0] dom_tp_en;
   } trace_t;
 
   trace_t trace[$];
@@ -197,6 +207,8 @@ module seq_tb;
   logic [LFSR_WIDTH-1:0] seed_of[MAX_SLICES];
   logic [NUM_CHAINS-1:0] mask_of[MAX_SLICES];
   logic [LFSR_WIDTH-1:0] golden_of[MAX_SLICES];
+  logic [NUM_TP-1:0] tp_en_of[MAX_SLICES];
+  logic [NUM_TP-1:0] obs_mask_of[MAX_SLICES];
   bit plan_record_error[MAX_SLICES];
   int unsigned plan_record_late[MAX_SLICES];
   bit plan_fail[MAX_SLICES];
@@ -217,6 +229,12 @@ module seq_tb;
   int plan_late_interval;
   int plan_bad_interval;
   int unsigned stream_primed_at;
+
+  // the record's test-point words: 0 and all ones with TP_ENABLE clear, as wtn_gold gives them
+  function automatic logic [NUM_TP-1:0] tp_words(input int slice, input bit obs);
+    if (!ctrl_if.cfg.tp.enable) return obs ? '1 : '0;
+    return obs ? obs_mask_of[slice] : tp_en_of[slice];
+  endfunction
 
   function automatic logic [LFSR_WIDTH-1:0] interval_value(input int slice, input int unsigned k);
     return golden_of[slice] ^ (64'h9E37_79B9_7F4A_7C15 * 64'(k + 1));
@@ -365,6 +383,12 @@ module seq_tb;
     entry.ate_ended = ate_if.ended;
     entry.ate_request = ctrl_if.ate_request;
     entry.comp_status = ctrl_if.comp_status;
+    entry.mask_load = xctl_if.mask_load;
+    entry.tp_en = xctl_if.tp_en;
+    entry.obs_mask = xctl_if.obs_mask;
+    entry.tp_clear = xctl_if.tp_clear;
+    entry.xctl_ate = xctl_if.ate;
+    entry.dom_tp_en = dom_tp_en;
 
     // slice load against the stub head
     if (prpg_if.load || misr_if.load) begin
@@ -401,6 +425,8 @@ module seq_tb;
       gold_if.rec_seed   <= seed_of[stub_queue[0].slice];
       gold_if.rec_mask   <= mask_of[stub_queue[0].slice];
       gold_if.rec_golden <= golden_of[stub_queue[0].slice];
+      gold_if.rec_tp_en <= tp_words(stub_queue[0].slice, 0);
+      gold_if.rec_obs_mask <= tp_words(stub_queue[0].slice, 1);
       if (stub_queue[0].error && !stub_queue[0].reported) begin
         stub_queue[0].reported = 1;
         gold_if.err_now   <= 1;
@@ -756,6 +782,8 @@ module seq_tb;
     ctrl_if.cfg.otp = CFG_OTP_RESET;
     ctrl_if.cfg.otp.retries = 0;
     ctrl_if.cfg.otp.pready_timeout = 1;
+    ctrl_if.cfg.tp.enable = force_tp;
+    ctrl_if.cfg.ate_tp = force_ate_tp;
   endtask
 
   function automatic cfg_capture_t random_capture();
@@ -839,6 +867,8 @@ module seq_tb;
         error($sformatf("%s domain outputs changed", where));
       if (r >= 0 && t.qreq_n != (r >= 3)) error($sformatf("%s qreq_n %0b", where, t.qreq_n));
       if (t.ev_done != (r == 2)) error($sformatf("%s ev_done %0b", where, t.ev_done));
+      if (t.tp_clear || t.mask_load || t.xctl_ate) error($sformatf("%s test-point strobe", where));
+      if (t.dom_tp_en != '0) error($sformatf("%s dom_tp_en %h", where, t.dom_tp_en));
       if (r >= 3 && t.cycles != 2) error($sformatf("%s CYCLES %0d", where, t.cycles));
       if (r >= 3 && t.predict != 2) error($sformatf("%s PREDICT %0d", where, t.predict));
       if (r >= 3 && !t.aborted) error($sformatf("%s STATUS.ABORTED clear", where));
@@ -860,6 +890,10 @@ module seq_tb;
         error($sformatf("edge %0d pulses %b before the accept", n, trace[n].pulse));
       if (trace[n].dom_se || trace[n].test_mode || trace[n].iso || !trace[n].dom_rst_n)
         error($sformatf("edge %0d domain outputs changed without an accept", n));
+      if (trace[n].tp_clear || trace[n].mask_load || trace[n].xctl_ate)
+        error($sformatf("edge %0d test-point strobe without an accept", n));
+      if (trace[n].dom_tp_en != '0)
+        error($sformatf("edge %0d dom_tp_en %h without an accept", n, trace[n].dom_tp_en));
     end
     last_entry = trace[trace.size()-1];
     if (!done_seen) error("no ev_done for a session that ended before the accept");
@@ -983,6 +1017,7 @@ module seq_tb;
       bit want_se;
       bit want_isolation;
       bit want_test;
+      logic [NUM_TP-1:0] want_tp;
       bit want_unload;
       bit want_pattern_last;
       bit want_interval_last;
@@ -1183,6 +1218,28 @@ module seq_tb;
         end
       end
       if (t.ev_done != (r == end_edge)) error($sformatf("%s ev_done %0b", where, t.ev_done));
+
+      // test-point words go with the chain mask, and x0 clears the enables
+      if (t.tp_clear != (r == exit_edge) || t.xctl_ate)
+        error($sformatf("%s tp_clear %0b ate %0b, x0 at %0d", where, t.tp_clear, t.xctl_ate,
+                        exit_edge));
+      if (t.mask_load != t.prpg_load) error($sformatf("%s mask_load %0b", where, t.mask_load));
+      if (t.mask_load && loaded >= 0 && r == slice_load[loaded] &&
+          (t.tp_en != tp_words(plan.slices[loaded], 0) || t.obs_mask != tp_words(plan.slices[loaded], 1)))
+        error($sformatf("%s tp_en %h obs_mask %h, slice %0d has %h %h", where, t.tp_en, t.obs_mask,
+                        plan.slices[loaded], tp_words(plan.slices[loaded], 0),
+                        tp_words(plan.slices[loaded], 1)));
+
+      // dom_tp_en after edge r-1 holds the enables of the last slice loaded, and 0 before the
+      // first load and from x0 on
+      want_tp = '0;
+      for (int m = 0; m < count; m++)
+      if (slice_load[m] < exit_edge && r - 1 >= slice_load[m] && r - 1 < exit_edge)
+        want_tp = tp_words(plan.slices[m], 0);
+      if (t.dom_tp_en != want_tp && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("%s dom_tp_en %h, expected %h", where, t.dom_tp_en, want_tp));
+      end
     end
 
     // prefetch: slice k+1 requested by slice k's load
@@ -1407,7 +1464,8 @@ module seq_tb;
   endfunction
 
   function automatic int unsigned prefetch_budget();
-    return (ctrl_if.cfg.otp.retries + 1) * 11 * (ctrl_if.cfg.otp.pready_timeout + 2) + 16;
+    return (ctrl_if.cfg.otp.retries + 1) * (ctrl_if.cfg.tp.enable ? 13 : 11) *
+        (ctrl_if.cfg.otp.pready_timeout + 2) + 16;
   endfunction
 
   function automatic int unsigned interval_budget();
@@ -1606,6 +1664,76 @@ module seq_tb;
     if (ctrl_if.status.done || ctrl_if.status.aborted || ctrl_if.err.code != ERR_NONE || ctrl_if.predict != 0 ||
         ctrl_if.cycles != 0)
       error("CLEAR left status fields set");
+  endtask
+
+  // a KEYON of two slices whose slice is exactly length cycles long, from P, the train and C
+  function automatic bit keyon_of_length(input int unsigned length);
+    for (int unsigned p = 16; p <= MAX_PATS; p += 16) begin
+      for (int unsigned t = 1; t <= 16; t++) begin
+        for (int unsigned c = 1; c <= 150; c++) begin
+          if ((p + 1) * c + p * (t + 4) + 4 != length) continue;
+          ctrl_if.cfg.session.mode = MODE_KEYON;
+          ctrl_if.cfg.session.slices = 2;
+          ctrl_if.cfg.session.pats = PATS_W'(p);
+          ctrl_if.cfg.session.chain_len = LEN_W'(c);
+          ctrl_if.cfg.capture = CFG_CAPTURE_RESET;
+          ctrl_if.cfg.capture.stagger = t > 4;
+          for (int g = 0; g < NUM_GROUPS; g++)
+          ctrl_if.cfg.capture.pulses[g] = 4'(t > 4 ? t / 4 + (g < t % 4) : t);
+          if (slice_length() != length) $fatal(1, "bench: slice of %0d cycles", slice_length());
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // the shortest accepted and the longest refused slice at the prefetch budget
+  task automatic budget_boundary(input cfg_otp_t otp, input bit tp, input int unsigned figure);
+    default_config();
+    ctrl_if.cfg.otp = otp;
+    ctrl_if.cfg.tp.enable = tp;
+    if (prefetch_budget() != figure)
+      error($sformatf("bench: budget %0d, expected %0d", prefetch_budget(), figure));
+    if (!keyon_of_length(figure)) error($sformatf("bench: no slice of %0d cycles", figure));
+    else expect_accept($sformatf("TP_ENABLE %0b slice %0d at budget %0d", tp, figure, figure));
+    if (!keyon_of_length(figure - 1)) error($sformatf("bench: no slice of %0d cycles", figure - 1));
+    else expect_refusal($sformatf("TP_ENABLE %0b slice %0d below budget %0d", tp, figure - 1, figure), 1);
+  endtask
+
+  task automatic test_tp_budget();
+    cfg_otp_t otp;
+    wait_ready();
+    budget_boundary(CFG_OTP_RESET, 0, 610);
+    budget_boundary(CFG_OTP_RESET, 1, 718);
+    otp = CFG_OTP_RESET;
+    otp.retries = 4'd1;
+    otp.pready_timeout = 8'd10;
+    budget_boundary(otp, 0, 280);
+    budget_boundary(otp, 1, 328);
+    otp.retries = 4'd15;
+    otp.pready_timeout = 8'd255;
+    budget_boundary(otp, 0, 45248);
+    budget_boundary(otp, 1, 53472);
+
+    // the specification's example: P = 16 and C = 30 at the reset CFG_OTP
+    default_config();
+    ctrl_if.cfg.otp = CFG_OTP_RESET;
+    ctrl_if.cfg.session.mode = MODE_KEYON;
+    ctrl_if.cfg.session.slices = 2;
+    ctrl_if.cfg.session.pats = 16;
+    ctrl_if.cfg.session.chain_len = 30;
+    if (slice_length() != 610) error($sformatf("bench: slice of %0d cycles", slice_length()));
+    expect_accept("P 16 C 30 without test points");
+    ctrl_if.cfg.tp.enable = 1;
+    expect_refusal("P 16 C 30 with test points", 1);
+
+    // the budget applies to multi-slice KEYON only
+    ctrl_if.cfg.session.slices = 1;
+    expect_accept("KEYON of one slice with test points");
+    ctrl_if.cfg.session.mode = MODE_SLICE;
+    ctrl_if.cfg.session.slices = 2;
+    expect_accept("SLICE mode with test points");
   endtask
 
   // denials: retried RETRIES times after the first request
@@ -2370,10 +2498,12 @@ module seq_tb;
     int mismatches;
     trace_t last_entry;
     cfg_capture_t capture;
+    logic [NUM_TP-1:0] ate_tp_want;
 
     capture = ctrl_if.cfg.capture;
     hold = ctrl_if.cfg.qch.reset_hold;
     train = loc_train(capture);
+    ate_tp_want = ctrl_if.cfg.tp.enable ? ctrl_if.cfg.ate_tp : '0;
     mismatches = 0;
     if (!trace[q].ate_request) error("bench: no request at the accept edge");
     if (trace[q+1].qreq_n) error("qreq_n not low after the accepted request");
@@ -2393,11 +2523,15 @@ module seq_tb;
       for (int r = 0; r <= 6; r++) begin
         trace_t t;
         t = trace[origin+r];
-        if (t.pulse != '1 || t.dom_se || t.test_mode || t.iso || !t.dom_rst_n || t.sel_tst)
+        if (t.pulse != '1 || t.dom_se || t.test_mode || t.iso || !t.dom_rst_n || t.sel_tst ||
+            t.dom_tp_en != '0)
           error($sformatf("cancelled ate session edge %0d: domain outputs changed", r));
         if (t.qreq_n != (r >= 3)) error($sformatf("cancelled ate session edge %0d: qreq_n", r));
         if (t.ev_done != (r == 2) || t.ate_ended != (r == 2))
           error($sformatf("cancelled ate session edge %0d: ev_done or ended", r));
+        if (t.tp_clear || t.mask_load || t.xctl_ate != t.busy)
+          error($sformatf("cancelled ate session edge %0d: tp_clear %0b mask_load %0b ate %0b", r,
+                          t.tp_clear, t.mask_load, t.xctl_ate));
         if (r >= 3 && (t.cycles != 2 || t.predict != 0 || !t.aborted || !t.done || !t.comp_status.ended))
           error($sformatf(
                 "cancelled ate session edge %0d: CYCLES %0d PREDICT %0d ABORTED %0b DONE %0b ENDED %0b",
@@ -2566,6 +2700,16 @@ module seq_tb;
               trace[n].ate_ended
               ));
       if (n > q && trace[n].predict != 0) error("PREDICT not 0 in an ate session");
+      if (trace[n].tp_clear != (n == x0) || trace[n].mask_load || trace[n].xctl_ate != trace[n].busy)
+        error($sformatf("edge %0d (x0 %0d): tp_clear %0b mask_load %0b ate %0b busy %0b",
+                        n - origin, x0 - origin, trace[n].tp_clear, trace[n].mask_load,
+                        trace[n].xctl_ate, trace[n].busy));
+      // ATE_TP from edge 3, with test mode, to x0, and only with TP_ENABLE set
+      if (trace[n].dom_tp_en != ((n >= origin + 4 && n <= x0) ? ate_tp_want : '0) && mismatches < 12) begin
+        mismatches++;
+        error($sformatf("edge %0d (x0 %0d): dom_tp_en %h, ATE_TP %h", n - origin, x0 - origin,
+                        trace[n].dom_tp_en, ate_tp_want));
+      end
       if (n >= origin + 2 && n <= x0 && (trace[n].shift || trace[n].func))
         error($sformatf("shift or functional clock request at %0d in an ate session", n - origin));
       if (n >= origin + 3 && n <= end_edge && trace[n].cycles != n - origin - 1 && mismatches < 12) begin
@@ -3299,11 +3443,16 @@ module seq_tb;
     strict_abort_unload = 0;
     force_los = 0;
     force_phase = 0;
+    force_tp = 0;
+    force_ate_tp = '0;
     void'($urandom(seed));
     for (int s = 0; s < MAX_SLICES; s++) begin
       seed_of[s] = {$urandom, $urandom} | 64'h1;
       mask_of[s] = {$urandom, $urandom, $urandom, $urandom, $urandom};
       golden_of[s] = {$urandom, $urandom};
+      // from the values above, so the random stream of every test stays as it was
+      tp_en_of[s] = NUM_TP'((seed_of[s] * 64'h9E37_79B9_7F4A_7C15) >> 32);
+      obs_mask_of[s] = NUM_TP'((golden_of[s] * 64'hC2B2_AE3D_27D4_EB4F) >> 29);
       plan_record_error[s] = 0;
       plan_record_late[s] = 0;
       plan_fail[s] = 0;
@@ -3360,6 +3509,8 @@ module seq_tb;
     gold_if.int_primed = 0;
     gold_if.rec_ready = 0;
     gold_if.rec_error = 0;
+    gold_if.rec_tp_en = '0;
+    gold_if.rec_obs_mask = '1;
     gold_if.busy = 0;
     gold_if.otp_open = 0;
     gold_if.err_now = 0;
@@ -3470,6 +3621,30 @@ module seq_tb;
       "phase_full_slice": begin
         force_phase = 1;
         test_full(1, 0);
+      end
+      "tp_budget": test_tp_budget();
+      "tp_session": begin
+        force_tp = 1;
+        test_session(4, 3, 48, 12, 1);
+        // check_session takes a failing slice as reported before it applies an abort
+        for (int s = 0; s < MAX_SLICES; s++) plan_fail[s] = 0;
+        test_abort(6);
+        test_ate_end(0);
+      end
+      "tp_diag": begin
+        force_tp = 1;
+        test_diag(0);
+      end
+      "tp_ate_tp": begin
+        // ATE_TP set in lbist sessions and ate sessions, with TP_ENABLE set and then clear
+        do force_ate_tp = $urandom(); while (force_ate_tp == '0 || force_ate_tp == '1);
+        force_tp = 1;
+        test_session(3, 3, 32, 8, 0);
+        test_abort(4);
+        test_ate_end(0);
+        force_tp = 0;
+        test_session(2, 2, 32, 8, 0);
+        test_ate_end(0);
       end
       default: error($sformatf("unknown test %s", test_name));
     endcase

@@ -1088,7 +1088,7 @@ module tap_tb;
     seq_busy = 1'b0;
     apb_read_expect(12'h080, mask_values[0], "ATE_MASK0 kept");
     net_expect(3, 1'b0, 12'h010, '0, '0, 1'b1, "CFG_QTIMEOUT outside the capture segment");
-    net_expect(3, 1'b0, 12'h094, '0, '0, 1'b1, "address past ATE_MASK4");
+    net_expect(3, 1'b0, 12'h098, '0, '0, 1'b1, "address past ATE_TP");
     // the last read's data stays through a write, and a capture before the answer shows ERR
     net_expect(3, 1'b0, 12'h084, '0, mask_values[1], 1'b0, "ATE_MASK1 read");
     begin
@@ -1104,6 +1104,101 @@ module tap_tb;
         error($sformatf("capture before the answer gave %h", words_out[3]));
       idle(NET_ANSWER_WAIT);
     end
+  endtask
+
+  // CFG_TP and ATE_TP in the capture and X segment, DIAG_OBS in the diagnosis segment, each
+  // refused through the other segments
+  task automatic test_net_tp();
+    logic [31:0] value;
+    logic [31:0] rdata;
+    logic [7:0] row;
+    bit err;
+    start_up();
+    instruction(CODE_IJTAG);
+    apb_read_expect(12'h05C, '0, "CFG_TP reset value");
+    apb_read_expect(12'h094, '0, "ATE_TP reset value");
+    net_sibs(4'b1000);
+    net_expect(3, 1'b1, 12'h05C, '1, '0, 1'b0, "CFG_TP write");
+    net_expect(3, 1'b0, 12'h05C, '0, 32'h1, 1'b0, "CFG_TP read");
+    apb_read_expect(12'h05C, 32'h1, "CFG_TP written by the network");
+    value = $urandom();
+    net_expect(3, 1'b1, 12'h094, value, '0, 1'b0, "ATE_TP write");
+    net_expect(3, 1'b0, 12'h094, '0, value, 1'b0, "ATE_TP read");
+    apb_read_expect(12'h094, value, "ATE_TP written by the network");
+    if (ctrl.cfg.tp.enable !== 1'b1 || ctrl.cfg.ate_tp !== value)
+      error($sformatf("cfg.tp %b cfg.ate_tp %h after the network writes", ctrl.cfg.tp,
+                      ctrl.cfg.ate_tp));
+    seq_busy = 1'b1;
+    net_expect(3, 1'b1, 12'h05C, '0, '0, 1'b1, "CFG_TP write while busy");
+    net_expect(3, 1'b1, 12'h094, '0, '0, 1'b1, "ATE_TP write while busy");
+    apb(1'b1, 12'h094, '0, rdata, err);
+    if (!err) error("APB write of ATE_TP accepted while busy");
+    seq_busy = 1'b0;
+    apb_read_expect(12'h05C, 32'h1, "CFG_TP kept");
+    apb_read_expect(12'h094, value, "ATE_TP kept");
+    net_expect(3, 1'b0, 12'h074, '0, '0, 1'b1, "DIAG_OBS outside the capture segment");
+
+    // DIAG_OBS is word 5 of the capture buffer port
+    net_sibs(4'b0100);
+    row = 8'($urandom());
+    net_expect(2, 1'b1, 12'h048, 32'(row), '0, 1'b0, "DIAG_ROW write");
+    net_expect(2, 1'b0, 12'h074, '0, diag_word(row, 3'd5), 1'b0, "DIAG_OBS read");
+    apb_read_expect(12'h074, diag_word(row, 3'd5), "DIAG_OBS read over APB");
+    net_expect(2, 1'b1, 12'h074, '0, '0, 1'b1, "DIAG_OBS write");
+    seq_busy = 1'b1;
+    net_expect(2, 1'b0, 12'h074, '0, '0, 1'b1, "DIAG_OBS read while busy");
+    apb(1'b0, 12'h074, '0, rdata, err);
+    if (!err) error("APB read of DIAG_OBS accepted while busy");
+    seq_busy = 1'b0;
+    net_expect(2, 1'b0, 12'h05C, '0, '0, 1'b1, "CFG_TP outside the capture segment");
+    net_expect(2, 1'b1, 12'h094, '0, '0, 1'b1, "ATE_TP outside the capture segment");
+
+    // neither is in the session control or status segment
+    net_sibs(4'b0011);
+    net_expect(0, 1'b0, 12'h05C, '0, '0, 1'b1, "CFG_TP outside the capture segment");
+    net_expect(1, 1'b0, 12'h094, '0, '0, 1'b1, "ATE_TP outside the capture segment");
+    net_expect(1, 1'b0, 12'h074, '0, '0, 1'b1, "DIAG_OBS outside the diagnosis segment");
+  endtask
+
+  // CFG_TP and ATE_TP written over APB while idle and refused while busy, and DIAG_OBS read-only
+  // with the one wait state of a capture buffer read
+  task automatic test_apb_tp();
+    logic [31:0] value;
+    logic [31:0] rdata;
+    longint unsigned first;
+    longint unsigned last;
+    bit err;
+    start_up();
+    value = $urandom();
+    apb(1'b1, 12'h05C, '1, rdata, err);
+    if (err) error("APB write of CFG_TP refused while idle");
+    apb(1'b1, 12'h094, value, rdata, err);
+    if (err) error("APB write of ATE_TP refused while idle");
+    apb_read_expect(12'h05C, 32'h1, "CFG_TP written over APB");
+    apb_read_expect(12'h094, value, "ATE_TP written over APB");
+    if (ctrl.cfg.tp.enable !== 1'b1 || ctrl.cfg.ate_tp !== value)
+      error($sformatf("cfg.tp %b cfg.ate_tp %h after the APB writes", ctrl.cfg.tp, ctrl.cfg.ate_tp));
+
+    seq_busy = 1'b1;
+    apb(1'b1, 12'h05C, '0, rdata, err);
+    if (!err) error("APB write of CFG_TP accepted while busy");
+    apb(1'b1, 12'h094, ~value, rdata, err);
+    if (!err) error("APB write of ATE_TP accepted while busy");
+    seq_busy = 1'b0;
+    apb_read_expect(12'h05C, 32'h1, "CFG_TP kept");
+    apb_read_expect(12'h094, value, "ATE_TP kept");
+    apb(1'b1, 12'h05C, '0, rdata, err);
+    if (err) error("APB write of CFG_TP refused after busy");
+    apb_read_expect(12'h05C, '0, "CFG_TP cleared over APB");
+
+    apb(1'b1, 12'h074, '1, rdata, err);
+    if (!err) error("APB write of DIAG_OBS accepted");
+    @(posedge clk_sys);
+    #1 apb_setup(1'b0, 12'h074, '0);
+    apb_complete(rdata, err, first, last);
+    if (err || rdata !== diag_word(8'h00, 3'd5) || last != first + 1)
+      error($sformatf("DIAG_OBS read gave %h (err %0d) after %0d wait states", rdata, err,
+                      last - first));
   endtask
 
   // several open segments are taken in SIB order, one after another
@@ -1528,6 +1623,8 @@ module tap_tb;
       "update_in_flight": test_update_in_flight();
       "net_sibs": test_net_sibs();
       "net_access": test_net_access();
+      "net_tp": test_net_tp();
+      "apb_tp": test_apb_tp();
       "net_order": test_net_order();
       "net_timing": test_net_timing();
       "net_meet_write": test_net_meet_write();
