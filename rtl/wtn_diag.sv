@@ -37,6 +37,7 @@ module wtn_diag
   logic [LEN_W-1:0] write_row;
   logic [LEN_W-1:0] rows_held;
   logic [NUM_CHAINS-1:0] buffer_data;
+  logic [NUM_TP-1:0] obs_held;
   // not a state machine: yosys fsm extraction asserts on this register
   (* fsm_encoding = "none" *) logic [DIAG_WORD_W-1:0] read_word;
   logic read_blank;
@@ -132,17 +133,20 @@ module wtn_diag
 
   assign write = take && misr_if.capture_valid;
 
-  // rows of the held pattern
+  // rows of the held pattern, and the observation register taken into the misr with them
   always_ff @(posedge clk) begin
     if (rst) begin
       write_row <= '0;
       rows_held <= '0;
+      obs_held  <= '0;
     end else if (diag_if.session_start) begin
       write_row <= '0;
       rows_held <= '0;
+      obs_held  <= '0;
     end else if (write) begin
       write_row <= take_last ? '0 : write_row + 1'b1;
       rows_held <= write_row + 1'b1;
+      obs_held  <= misr_if.obs_data;
     end
   end
 
@@ -158,16 +162,16 @@ module wtn_diag
       .rdata(buffer_data)
   );
 
-  // read: 0 without a located interval and outside the rows written for it, and a word past
-  // the fifth selects nothing in the mux below
-
+  // read: 0 without a located interval, and a buffer word outside the rows written for it.
+  // DIAG_OBS ignores the row. A word past DIAG_OBS selects nothing in the mux below.
   always_ff @(posedge clk) begin
     if (rst) begin
       read_word  <= '0;
       read_blank <= 1'b1;
     end else if (diag_if.read) begin
       read_word  <= diag_if.read_word;
-      read_blank <= !result.valid || (diag_if.read_row >= rows_held);
+      read_blank <= !result.valid ||
+          ((diag_if.read_word != DIAG_OBS_WORD) && (diag_if.read_row >= rows_held));
     end
   end
 
@@ -176,6 +180,7 @@ module wtn_diag
     for (int word = 0; word < DIAG_DATA_WORDS; word++) begin
       if (read_word == DIAG_WORD_W'(word)) read_value = buffer_data[WORD_W*word+:WORD_W];
     end
+    if (read_word == DIAG_OBS_WORD) read_value = obs_held;
   end
 
   assign diag_if.read_data = read_blank ? '0 : read_value;

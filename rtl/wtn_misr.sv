@@ -5,13 +5,16 @@ module wtn_misr
     input logic clk,
     input logic rst,
     input logic [NUM_CHAINS-1:0] dom_so,
+    input logic [NUM_TP-1:0] dom_tp_obs,
     wtn_misr_if.misr misr_if,
     wtn_mask_if.misr mask_if,
+    wtn_occ_if.misr occ_if,
     wtn_ctrl_if.misr ctrl_if,
     wtn_ctrl_if.cfg_rd cfg_if
 );
 
   localparam int unsigned FANOUT = $size(SPACE_COMPACTOR, 2);
+  localparam int unsigned OBS_FANOUT = $size(OBS_COMPACTOR, 2);
   localparam int unsigned GROUP_CHAINS = NUM_CHAINS / NUM_GROUPS;
 
   logic [NUM_CHAINS-1:0] fall_chains;
@@ -19,6 +22,14 @@ module wtn_misr
   logic [NUM_CHAINS-1:0] so_in;
   logic [NUM_CHAINS-1:0] so_reg;
   logic [LFSR_WIDTH-1:0] compacted;
+  logic [NUM_TP-1:0] obs_sample;
+  logic [NUM_TP-1:0] obs_reg;
+  logic [NUM_TP-1:0] obs_data;
+  logic first_unload;
+  logic obs_take;
+  logic obs_step;
+  logic [LFSR_WIDTH-1:0] obs_compacted;
+  logic [LFSR_WIDTH-1:0] obs_inputs;
   logic [LFSR_WIDTH-1:0] misr;
   logic [LFSR_WIDTH-1:0] feedback;
   logic [LFSR_WIDTH-1:0] misr_next;
@@ -76,9 +87,59 @@ module wtn_misr
     end
   end
 
+  // observation register
+  // Masked points are cleared by a plain and, so no value of theirs, x included, is stored.
+  // A group keeps the sample of its last capture pulse, and a group without one stays 0.
+  assign obs_sample = dom_tp_obs & ~mask_if.obs_mask;
+
+  always_ff @(posedge clk) begin
+    if (rst || misr_if.load) begin
+      first_unload <= 1'b1;
+    end else if (misr_if.unload) begin
+      first_unload <= misr_if.pattern_last;
+    end
+  end
+
+  assign obs_take = misr_if.unload && first_unload;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_obs
+    always_ff @(posedge clk) begin
+      if (rst || misr_if.load) begin
+        obs_reg[g*TP_PER_GROUP+:TP_PER_GROUP] <= '0;
+      end else if (occ_if.capture_pulse[g]) begin
+        obs_reg[g*TP_PER_GROUP+:TP_PER_GROUP] <= obs_sample[g*TP_PER_GROUP+:TP_PER_GROUP];
+      end else if (obs_take) begin
+        obs_reg[g*TP_PER_GROUP+:TP_PER_GROUP] <= '0;
+      end
+    end
+  end
+
+  // register of the last window, taken with the window's first unload
+  always_ff @(posedge clk) begin
+    if (rst || misr_if.load) begin
+      obs_data <= '0;
+      obs_step <= 1'b0;
+    end else begin
+      obs_step <= obs_take;
+      if (obs_take) obs_data <= obs_reg;
+    end
+  end
+
+  // observation compactor
+  always_comb begin
+    obs_compacted = '0;
+    for (int p = 0; p < NUM_TP; p++) begin
+      for (int j = 0; j < OBS_FANOUT; j++) begin
+        obs_compacted[OBS_COMPACTOR[p][j]] = obs_compacted[OBS_COMPACTOR[p][j]] ^ obs_data[p];
+      end
+    end
+  end
+
+  assign obs_inputs = obs_compacted & {LFSR_WIDTH{obs_step}};
+
   // misr step
   assign feedback  = misr[LFSR_WIDTH-1] ? MISR_POLY : '0;
-  assign misr_next = {misr[LFSR_WIDTH-2:0], 1'b0} ^ feedback ^ compacted;
+  assign misr_next = {misr[LFSR_WIDTH-2:0], 1'b0} ^ feedback ^ compacted ^ obs_inputs;
 
   // strobe pipeline
   always_ff @(posedge clk) begin
@@ -146,6 +207,7 @@ module wtn_misr
   // capture buffer feed, the word of every misr step
   assign misr_if.capture_valid = step_pending;
   assign misr_if.capture_data  = so_reg;
+  assign misr_if.obs_data      = obs_data;
 
   // the diagnosis unit selects the interval unloads itself
   // verilator lint_off UNUSEDSIGNAL

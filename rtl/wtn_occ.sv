@@ -70,6 +70,8 @@ module wtn_occ
 
   logic [NUM_GROUPS-1:0] sys_next;
   logic [NUM_GROUPS-1:0] sys_enable;
+  logic [NUM_GROUPS-1:0] capture_next;
+  logic [NUM_GROUPS-1:0] capture_enable;
   logic [NUM_GROUPS-1:0] gate_enable;
 
   logic [NUM_GROUPS-1:0] shift_phase;
@@ -292,6 +294,17 @@ module wtn_occ
     sys_enable <= sys_next;
   end
 
+  // capture-train part of the group enables
+  assign capture_next = sys_next & train_enable;
+
+  always_ff @(posedge clk_sys) begin
+    if (rst) begin
+      capture_enable <= '0;
+    end else begin
+      capture_enable <= capture_next;
+    end
+  end
+
   // Each enable is masked by its own side of the mux, so the group latch, which is open
   // while the merged clock is low, never sees the enable of the stopped clock change.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_gate
@@ -320,5 +333,6 @@ module wtn_occ
   assign occ_if.train_busy = train_busy;
   assign occ_if.ate_on_tst = on_tst;
   assign occ_if.on_sys = open_sys;
+  assign occ_if.capture_pulse = capture_enable;
 
 endmodule

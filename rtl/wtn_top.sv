@@ -55,6 +55,8 @@ module wtn_top
     output logic                  dom_iso_en,
     output logic                  dom_hold_en,
     output logic                  dom_mem_bypass,
+    output logic [    NUM_TP-1:0] dom_tp_en,
+    input  logic [    NUM_TP-1:0] dom_tp_obs,
 
     // ate channels
     input  logic [ATE_CHANNELS-1:0] ate_si,
@@ -178,7 +180,8 @@ module wtn_top
       .dom_test_mode (dom_test_mode),
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (dom_hold_en),
-      .dom_mem_bypass(dom_mem_bypass)
+      .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     (dom_tp_en)
   );
 
   // otp records
@@ -209,13 +212,15 @@ module wtn_top
 
   // scan-out
   wtn_misr u_misr (
-      .clk    (clk_sys),
-      .rst    (rst),
-      .dom_so (dom_so),
-      .misr_if(misr_if.misr),
-      .mask_if(mask_if.misr),
-      .ctrl_if(ctrl_if.misr),
-      .cfg_if (ctrl_if.cfg_rd)
+      .clk       (clk_sys),
+      .rst       (rst),
+      .dom_so    (dom_so),
+      .dom_tp_obs(dom_tp_obs),
+      .misr_if   (misr_if.misr),
+      .mask_if   (mask_if.misr),
+      .occ_if    (occ_if.misr),
+      .ctrl_if   (ctrl_if.misr),
+      .cfg_if    (ctrl_if.cfg_rd)
   );
 
   // domain clocks

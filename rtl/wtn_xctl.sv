@@ -11,7 +11,8 @@ module wtn_xctl
     output logic dom_test_mode,
     output logic dom_iso_en,
     output logic dom_hold_en,
-    output logic dom_mem_bypass
+    output logic dom_mem_bypass,
+    output logic [NUM_TP-1:0] dom_tp_en
 );
 
   typedef struct packed {
@@ -38,6 +39,9 @@ module wtn_xctl
   logic isolated;
   logic entering;
   logic [NUM_CHAINS-1:0] chain_mask;
+  logic [NUM_TP-1:0] tp_en;
+  logic [NUM_TP-1:0] obs_mask;
+  logic [NUM_TP-1:0] ate_tp;
 
   assign isolated = controls.iso_en && controls.hold_en;
 
@@ -89,12 +93,38 @@ module wtn_xctl
     end
   end
 
+  // control-point enables
+  // x0 clears them even where a slice load or an ate entry falls on the same edge
+  assign ate_tp = ctrl.cfg.ate_tp & {NUM_TP{ctrl.cfg.tp.enable}};
+
+  always_ff @(posedge clk) begin
+    if (rst || xctl.tp_clear) begin
+      tp_en <= '0;
+    end else if (xctl.mask_load) begin
+      tp_en <= xctl.tp_en;
+    end else if (entering && xctl.ate) begin
+      tp_en <= ate_tp;
+    end
+  end
+
+  // per-slice observation mask, all points masked until the first slice load
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      obs_mask <= '1;
+    end else if (xctl.mask_load) begin
+      obs_mask <= xctl.obs_mask;
+    end
+  end
+
   assign dom_test_mode = controls.test_mode;
   assign dom_iso_en = controls.iso_en;
   assign dom_hold_en = controls.hold_en;
   assign dom_mem_bypass = controls.mem_bypass;
+  assign dom_tp_en = tp_en;
 
   assign mask.chain_mask = chain_mask;
   assign mask.ate_mask = ctrl.cfg.ate_mask;
+  // ate sessions observe no point
+  assign mask.obs_mask = obs_mask | {NUM_TP{xctl.ate}};
 
 endmodule

@@ -97,8 +97,10 @@ set_multicycle_path 1 -hold -from $apb_request -to $apb_response
 # is a clock output and has no port delay.
 set dom_inputs [get_ports {dom_so*}]
 set dom_outputs [get_ports {dom_se dom_si* dom_rst_n dom_test_mode dom_iso_en dom_hold_en
-                            dom_mem_bypass}]
+                            dom_mem_bypass dom_tp_en*}]
 
+# dom_tp_en changes only at a slice load, an ate entry and x0, each at least a shift window
+# before the next capture, but it is timed as a single-cycle output like dom_se.
 # In launch-on-shift dom_se falls at the launch edge and the domain captures one period later, so
 # its fall is a single-cycle path. dom_se keeps the single-cycle delays below in both launch modes
 # and must never get a multicycle exception, although launch-on-capture leaves it two cycles.
@@ -107,6 +109,21 @@ for {set group 0} {$group < 4} {incr group} {
   set reference [list -reference_pin [get_ports "dom_clk\[$group\]"]]
   port_delays clk_mux_sys $sys_period $dom_inputs $dom_outputs $reference
   port_delays clk_mux_tst $tst_period $dom_inputs $dom_outputs $reference
+}
+
+# observation points
+# Points 8g to 8g+7 are nets of group g's logic, sampled on the rising clk_sys edge of the group's
+# capture pulses. Capture runs on clk_sys in every session and ate sessions observe nothing, so
+# only the rising-phase system clock at the group's own dom_clk port is timed.
+set points_per_group 8
+for {set group 0} {$group < 4} {incr group} {
+  set obs_names {}
+  for {set point [expr {$group * $points_per_group}]} \
+      {$point < ($group + 1) * $points_per_group} {incr point} {
+    lappend obs_names "dom_tp_obs\[$point\]"
+  }
+  set reference [list -reference_pin [get_ports "dom_clk\[$group\]"]]
+  port_delays clk_mux_sys $sys_period [get_ports $obs_names] {} $reference
 }
 
 # staggered shift

@@ -6,10 +6,16 @@ module wtn_fv_mask
     input logic                  rst,
     input logic [NUM_CHAINS-1:0] so_a,
     input logic [NUM_CHAINS-1:0] so_b,
+    input logic [NUM_TP-1:0]     obs_a,
+    input logic [NUM_TP-1:0]     obs_b,
     input logic                  mask_load,
     input logic [NUM_CHAINS-1:0] mask,
+    input logic [NUM_TP-1:0]     obs_mask,
+    input logic                  ate,
+    input logic [NUM_GROUPS-1:0] capture_pulse,
     input logic                  load,
     input logic                  unload,
+    input logic                  pattern_last,
     input logic                  interval_last,
     input logic                  slice_last,
     input logic [LFSR_WIDTH-1:0] golden,
@@ -19,19 +25,25 @@ module wtn_fv_mask
   wtn_ctrl_if ctrl_if ();
   wtn_xctl_if xctl_if ();
   wtn_mask_if mask_if ();
+  wtn_occ_if occ_if ();
 
-  localparam int unsigned CONTROLS_W = NUM_CHAINS + LFSR_WIDTH + NUM_GROUPS + 6;
+  localparam int unsigned CONTROLS_W = NUM_CHAINS + NUM_TP + LFSR_WIDTH + 2 * NUM_GROUPS + 8;
 
   logic started;
   logic [NUM_CHAINS-1:0] chain_mask;
+  logic [NUM_TP-1:0] point_mask;
   logic clk_last;
   logic [CONTROLS_W-1:0] controls;
   logic [CONTROLS_W-1:0] controls_last;
 
-  // the enter and release strobes of xctl are left undriven and set free by the script
+  // The enter and release strobes and the control-point inputs of xctl are left undriven and set
+  // free by the script. The observation mask reaches the misr through xctl, ate included.
   assign xctl_if.mask_load = mask_load;
   assign xctl_if.mask = mask;
+  assign xctl_if.obs_mask = obs_mask;
+  assign xctl_if.ate = ate;
   assign ctrl_if.cfg.shift.phase = phase;
+  assign occ_if.capture_pulse = capture_pulse;
 
   wtn_xctl u_xctl (
       .clk           (clk),
@@ -42,7 +54,8 @@ module wtn_fv_mask
       .dom_test_mode (),
       .dom_iso_en    (),
       .dom_hold_en   (),
-      .dom_mem_bypass()
+      .dom_mem_bypass(),
+      .dom_tp_en     ()
   );
 
   // two signature paths that see the same strobes and mask
@@ -53,7 +66,7 @@ module wtn_fv_mask
     assign misr_if.load = load;
     assign misr_if.golden = golden;
     assign misr_if.unload = unload;
-    assign misr_if.pattern_last = 1'b0;
+    assign misr_if.pattern_last = pattern_last;
     assign misr_if.interval_last = interval_last;
     assign misr_if.slice_last = slice_last;
     assign misr_if.interval_compare = 1'b1;
@@ -63,15 +76,18 @@ module wtn_fv_mask
     wtn_misr u_misr (
         .clk    (clk),
         .rst    (rst),
-        .dom_so (side == 0 ? so_a : so_b),
-        .misr_if(misr_if.misr),
-        .mask_if(mask_if.misr),
+        .dom_so    (side == 0 ? so_a : so_b),
+        .dom_tp_obs(side == 0 ? obs_a : obs_b),
+        .misr_if   (misr_if.misr),
+        .mask_if   (mask_if.misr),
+        .occ_if    (occ_if.misr),
         .ctrl_if(misr_ctrl.misr),
         .cfg_if (ctrl_if.cfg_rd)
     );
   end
 
   assign chain_mask = mask_if.chain_mask;
+  assign point_mask = mask_if.obs_mask;
 
   initial started = 1'b0;
 
@@ -82,7 +98,21 @@ module wtn_fv_mask
   // gclk flops are turned into solver-step flops by formalff in the .sby, so they see every step.
   // clk changes at every step, and every input but the scan-out words changes only at a rising
   // clk edge, as the sequencer's do.
-  assign controls = {rst, mask_load, mask, load, unload, interval_last, slice_last, golden, phase};
+  assign controls = {
+    rst,
+    mask_load,
+    mask,
+    obs_mask,
+    ate,
+    capture_pulse,
+    load,
+    unload,
+    pattern_last,
+    interval_last,
+    slice_last,
+    golden,
+    phase
+  };
 
   always_ff @(posedge gclk) begin
     clk_last <= clk;
@@ -94,18 +124,21 @@ module wtn_fv_mask
     if (started && !(clk && !clk_last)) assume (controls == controls_last);
   end
 
-  // the two sides differ only on the chains that the current mask excludes
+  // the two sides differ only on the chains and points that the current masks exclude
   always_comb begin
     if (!started) begin
       assume (rst);
     end
     assume (((so_a ^ so_b) & ~chain_mask) == '0);
+    assume (((obs_a ^ obs_b) & ~point_mask) == '0);
   end
 
   always_comb begin
     if (started && !rst) begin
       a_compactor_equal : assert (g_side[0].u_misr.compacted == g_side[1].u_misr.compacted);
       a_capture_equal : assert (g_side[0].misr_if.capture_data == g_side[1].misr_if.capture_data);
+      a_obs_equal : assert (g_side[0].misr_if.obs_data == g_side[1].misr_if.obs_data);
+      a_obs_inputs_equal : assert (g_side[0].u_misr.obs_inputs == g_side[1].u_misr.obs_inputs);
       a_signature_equal : assert (g_side[0].misr_if.signature == g_side[1].misr_if.signature);
       a_fail_equal :
       assert (g_side[0].misr_if.final_fail == g_side[1].misr_if.final_fail &&

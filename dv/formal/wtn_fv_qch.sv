@@ -88,7 +88,8 @@ module wtn_fv_qch
       .dom_test_mode (dom_test_mode),
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (dom_hold_en),
-      .dom_mem_bypass(dom_mem_bypass)
+      .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     ()
   );
 
   // checks start two edges after the power-up reset, and rst_sys_n is held low for at least

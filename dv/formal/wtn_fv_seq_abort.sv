@@ -104,7 +104,8 @@ module wtn_fv_seq_abort
       .dom_test_mode (),
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (),
-      .dom_mem_bypass()
+      .dom_mem_bypass(),
+      .dom_tp_en     ()
   );
 
   // power-up reset only

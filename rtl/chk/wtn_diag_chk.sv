@@ -15,6 +15,7 @@ module wtn_diag_chk
     input logic ev_diag,
     input logic read,
     input logic [LEN_W-1:0] read_row,
+    input logic [DIAG_WORD_W-1:0] read_word,
     input logic [31:0] read_data,
 
     input logic unload,
@@ -23,17 +24,20 @@ module wtn_diag_chk
     input logic capture_valid,
     input logic interval_done,
     input logic interval_fail,
+    input logic [NUM_TP-1:0] obs_data,
 
     input logic running,
     input logic located,
     input logic take,
     input logic write,
     input logic [LEN_W-1:0] write_row,
-    input logic [LEN_W-1:0] rows_held
+    input logic [LEN_W-1:0] rows_held,
+    input logic [NUM_TP-1:0] obs_held
 );
 
   logic [LEN_W:0] rows_in_pattern;
   logic last_row;
+  logic [NUM_TP-1:0] obs_captured;
 
   default clocking @(posedge clk);
   endclocking
@@ -115,6 +119,30 @@ module wtn_diag_chk
   a_row_order :
   assert property (write |-> (LEN_W + 1)'(write_row) == rows_in_pattern);
 
+  // observation register of the captured interval, kept apart from the design register
+  always_ff @(posedge clk) begin
+    if (rst || session_start) begin
+      obs_captured <= '0;
+    end else if (capture_valid && take) begin
+      obs_captured <= obs_data;
+    end
+  end
+
+  a_obs_one_per_pattern :
+  assert property (write && rows_in_pattern != '0 |-> obs_data == obs_captured);
+
+  a_obs_frozen :
+  assert property (located && !session_start |=> $stable(obs_held));
+
+  a_obs_held :
+  assert property (obs_held == obs_captured);
+
+  a_obs_read :
+  assert property (read && read_word == DIAG_OBS_WORD && result.valid |=> read_data == obs_captured);
+
+  c_obs_read :
+  cover property (read && read_word == DIAG_OBS_WORD ##1 read_data != '0);
+
   // result
   a_result_stable :
   assert property (!(pending && session_end) && !clear |=> $stable(result));
@@ -133,7 +161,8 @@ module wtn_diag_chk
 
   // reads
   a_blank_rows :
-  assert property (read && read_row >= LEN_W'(DIAG_ROWS) |=> read_data == '0);
+  assert property (read && read_word != DIAG_OBS_WORD && read_row >= LEN_W'(DIAG_ROWS)
+    |=> read_data == '0);
 
   a_blank_without_location :
   assert property (read && !result.valid |=> read_data == '0);
@@ -164,6 +193,7 @@ bind wtn_diag wtn_diag_chk u_diag_chk (
     .ev_diag        (diag_if.ev_diag),
     .read           (diag_if.read),
     .read_row       (diag_if.read_row),
+    .read_word      (diag_if.read_word),
     .read_data      (diag_if.read_data),
     .unload         (misr_if.unload),
     .interval_unload(misr_if.interval_unload),
@@ -171,10 +201,12 @@ bind wtn_diag wtn_diag_chk u_diag_chk (
     .capture_valid  (misr_if.capture_valid),
     .interval_done  (misr_if.interval_done),
     .interval_fail  (misr_if.interval_fail),
+    .obs_data       (misr_if.obs_data),
     .running        (running),
     .located        (located),
     .take           (take),
     .write          (write),
     .write_row      (write_row),
-    .rows_held      (rows_held)
+    .rows_held      (rows_held),
+    .obs_held       (obs_held)
 );

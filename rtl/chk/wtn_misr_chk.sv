@@ -1,5 +1,6 @@
 module wtn_misr_chk
   import wtn_pkg::*;
+  import wtn_tables_pkg::*;
 (
     input logic clk,
     input logic rst,
@@ -23,7 +24,13 @@ module wtn_misr_chk
     input logic [LFSR_WIDTH-1:0] snapshot,
     input logic [LFSR_WIDTH-1:0] misr_value,
     input logic capture_valid,
-    input logic [NUM_CHAINS-1:0] capture_data
+    input logic [NUM_CHAINS-1:0] capture_data,
+    input logic [NUM_GROUPS-1:0] capture_pulse,
+    input logic [NUM_TP-1:0] dom_tp_obs,
+    input logic [NUM_TP-1:0] obs_mask,
+    input logic [NUM_TP-1:0] obs_reg,
+    input logic [NUM_TP-1:0] obs_data,
+    input logic [LFSR_WIDTH-1:0] obs_inputs
 );
 
   localparam int unsigned GROUP_CHAINS = NUM_CHAINS / NUM_GROUPS;
@@ -33,6 +40,11 @@ module wtn_misr_chk
   logic interval_strobe;
   logic [NUM_CHAINS-1:0] falling;
   logic [NUM_CHAINS-1:0] so_at_fall;
+  logic window_first;
+  logic first_step;
+  logic [NUM_TP-1:0] pulse_points;
+  logic [LFSR_WIDTH-1:0] step_inputs;
+  logic [LFSR_WIDTH-1:0] signature_next;
 
   // chain i belongs to group i / 40
   always_comb begin
@@ -51,6 +63,37 @@ module wtn_misr_chk
     end else if (load) begin
       golden_loaded <= golden;
     end
+  end
+
+  // first unload of each window, counted apart from the design
+  always_ff @(posedge clk) begin
+    if (rst || load) begin
+      window_first <= 1'b1;
+      first_step <= 1'b0;
+    end else begin
+      if (unload) window_first <= pattern_last;
+      first_step <= unload && window_first;
+    end
+  end
+
+  // points of the groups that take a capture pulse at this edge
+  always_comb begin
+    for (int k = 0; k < NUM_TP; k++) pulse_points[k] = capture_pulse[k/TP_PER_GROUP];
+  end
+
+  // reference step from the capture feed, the two compactor tables and the held register
+  always_comb begin
+    step_inputs = '0;
+    for (int i = 0; i < NUM_CHAINS; i++) begin
+      for (int j = 0; j < 3; j++) step_inputs[SPACE_COMPACTOR[i][j]] ^= capture_data[i];
+    end
+    if (first_step) begin
+      for (int k = 0; k < NUM_TP; k++) begin
+        for (int j = 0; j < 3; j++) step_inputs[OBS_COMPACTOR[k][j]] ^= obs_data[k];
+      end
+    end
+    signature_next = {signature[LFSR_WIDTH-2:0], 1'b0} ^
+        (signature[LFSR_WIDTH-1] ? MISR_POLY : '0) ^ step_inputs;
   end
 
   assign boundary = unload && (interval_last || slice_last);
@@ -147,6 +190,42 @@ module wtn_misr_chk
   a_known :
   assert property (!$isunknown({signature, final_done, final_fail, interval_done, interval_fail}));
 
+  a_step :
+  assert property (capture_valid && !load |=> signature == $past(signature_next));
+
+  // observation register
+  a_obs_sample :
+  assert property (!load |=>
+    ((obs_reg ^ ($past(dom_tp_obs) & ~$past(obs_mask))) & $past(pulse_points)) == '0);
+
+  a_obs_masked :
+  assert property (!load |=> (obs_reg & $past(obs_mask) & $past(pulse_points)) == '0);
+
+  a_obs_masked_known :
+  assert property (!$isunknown(obs_reg & obs_mask) && !$isunknown(obs_data & obs_mask));
+
+  a_obs_cleared :
+  assert property (load || (unload && window_first) |=> (obs_reg & ~$past(pulse_points)) == '0);
+
+  a_obs_hold :
+  assert property (!load && !(unload && window_first) |=>
+    ((obs_reg ^ $past(obs_reg)) & ~$past(pulse_points)) == '0);
+
+  a_obs_taken :
+  assert property (unload && window_first && !load |=> obs_data == $past(obs_reg));
+
+  a_obs_data_hold :
+  assert property (!load && !(unload && window_first) |=> $stable(obs_data));
+
+  a_obs_first_step_only :
+  assert property (obs_inputs != '0 |-> first_step);
+
+  c_obs_step :
+  cover property (first_step && obs_data != '0);
+  c_obs_masked_moving :
+  cover property ((pulse_points & obs_mask & ($isunknown(dom_tp_obs) ? '1 : (dom_tp_obs ^ $past(
+      dom_tp_obs)))) != '0);
+
   c_final_pass :
   cover property (final_done && !final_fail);
   c_final_fail :
@@ -183,5 +262,11 @@ bind wtn_misr wtn_misr_chk u_misr_chk (
     .snapshot(snapshot),
     .misr_value(ctrl_if.misr_value),
     .capture_valid(misr_if.capture_valid),
-    .capture_data(misr_if.capture_data)
+    .capture_data(misr_if.capture_data),
+    .capture_pulse(occ_if.capture_pulse),
+    .dom_tp_obs(dom_tp_obs),
+    .obs_mask(mask_if.obs_mask),
+    .obs_reg(obs_reg),
+    .obs_data(obs_data),
+    .obs_inputs(obs_inputs)
 );

@@ -31,7 +31,8 @@ module wtn_occ_chk
     input logic         [NUM_GROUPS-1:0] shift_phase,
     input logic         [NUM_GROUPS-1:0] fall_enable,
     input logic         [NUM_GROUPS-1:0] rise_latched,
-    input logic         [NUM_GROUPS-1:0] fall_latched
+    input logic         [NUM_GROUPS-1:0] fall_latched,
+    input logic         [NUM_GROUPS-1:0] capture_pulse
 );
 
   localparam int unsigned RETURN_CYCLES = 48;
@@ -201,6 +202,22 @@ module wtn_occ_chk
     assert property (@(posedge clk_sys) disable iff (rst) fall_enable[g] |=> !pulse[g]);
   end
 
+  // capture_pulse marks exactly the pulses of a capture train
+  a_capture_pulse_in_train :
+  assert property (@(posedge clk_sys) disable iff (rst) !counting |-> capture_pulse == '0);
+
+  a_capture_pulse_is_pulse :
+  assert property (@(posedge clk_sys) disable iff (rst) (capture_pulse & ~pulse) == '0);
+
+  a_capture_pulse_every :
+  assert property (@(posedge clk_sys) disable iff (rst)
+      counting && !$past(func) && !$past(shift) |-> capture_pulse == pulse);
+
+  c_capture_pulse_one_group :
+  cover property (@(posedge clk_sys) disable iff (rst) $onehot(capture_pulse));
+  c_capture_pulse_los :
+  cover property (@(posedge clk_sys) disable iff (rst) capture_cfg.launch && capture_pulse != '0);
+
   a_stop_ends_train :
   assert property (@(posedge clk_sys) disable iff (rst) stop |=> !train_busy);
 
@@ -307,5 +324,6 @@ bind wtn_occ wtn_occ_chk u_occ_chk (
       g_gate[2].u_gate_fall.enable_latched,
       g_gate[1].u_gate_fall.enable_latched,
       g_gate[0].u_gate_fall.enable_latched
-    })
+    }),
+    .capture_pulse(occ_if.capture_pulse)
 );

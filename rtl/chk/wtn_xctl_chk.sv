@@ -11,7 +11,17 @@ module wtn_xctl_chk
     input logic dom_test_mode,
     input logic dom_iso_en,
     input logic dom_hold_en,
-    input logic dom_mem_bypass
+    input logic dom_mem_bypass,
+    input logic entering,
+    input logic ate,
+    input logic tp_clear,
+    input logic [NUM_TP-1:0] tp_en_in,
+    input logic [NUM_TP-1:0] obs_mask_in,
+    input logic tp_enable,
+    input logic [NUM_TP-1:0] ate_tp,
+    input logic [NUM_TP-1:0] dom_tp_en,
+    input logic [NUM_TP-1:0] obs_mask,
+    input logic [NUM_TP-1:0] obs_mask_out
 );
 
   // The controls power up at random values, so the checks start after two
@@ -94,6 +104,54 @@ module wtn_xctl_chk
   // chain mask only changes at a slice load
   assert property (@(posedge clk) disable iff (rst) !mask_load |=> $stable(chain_mask));
 
+  // control-point enables
+  a_tp_reset :
+  assert property (@(posedge clk) disable iff (!armed) rst_last |-> dom_tp_en == '0);
+
+  a_tp_test_mode :
+  assert property (@(posedge clk) disable iff (!armed) !dom_test_mode |-> dom_tp_en == '0);
+
+  a_tp_enable :
+  assert property (@(posedge clk) disable iff (!armed) !tp_enable |-> dom_tp_en == '0);
+
+  a_tp_clear :
+  assert property (@(posedge clk) disable iff (rst || !armed) tp_clear |=> dom_tp_en == '0);
+
+  a_tp_slice_load :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    mask_load && !tp_clear |=> dom_tp_en == $past(tp_en_in));
+
+  a_tp_ate_entry :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    entering && ate && !mask_load && !tp_clear |=> dom_tp_en == $past(ate_tp & {NUM_TP{tp_enable}}));
+
+  a_tp_stable :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+    !mask_load && !tp_clear && !(entering && ate) |=> $stable(dom_tp_en));
+
+  a_tp_known :
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(dom_tp_en));
+
+  // observation mask
+  a_obs_mask_reset :
+  assert property (@(posedge clk) rst |=> obs_mask == '1);
+
+  a_obs_mask_load :
+  assert property (@(posedge clk) disable iff (rst) mask_load |=> obs_mask == $past(obs_mask_in));
+
+  a_obs_mask_stable :
+  assert property (@(posedge clk) disable iff (rst) !mask_load |=> $stable(obs_mask));
+
+  a_obs_mask_out :
+  assert property (@(posedge clk) obs_mask_out == (ate ? '1 : obs_mask));
+
+  c_tp_slice_load :
+  cover property (@(posedge clk) disable iff (rst) mask_load && tp_en_in != '0);
+  c_tp_ate_entry :
+  cover property (@(posedge clk) disable iff (rst) entering && ate && tp_enable && ate_tp != '0);
+  c_tp_cleared :
+  cover property (@(posedge clk) disable iff (rst) tp_clear && dom_tp_en != '0);
+
 endmodule
 
 bind wtn_xctl wtn_xctl_chk u_xctl_chk (
@@ -107,5 +165,15 @@ bind wtn_xctl wtn_xctl_chk u_xctl_chk (
     .dom_test_mode(dom_test_mode),
     .dom_iso_en(dom_iso_en),
     .dom_hold_en(dom_hold_en),
-    .dom_mem_bypass(dom_mem_bypass)
+    .dom_mem_bypass(dom_mem_bypass),
+    .entering(entering),
+    .ate(xctl.ate),
+    .tp_clear(xctl.tp_clear),
+    .tp_en_in(xctl.tp_en),
+    .obs_mask_in(xctl.obs_mask),
+    .tp_enable(ctrl.cfg.tp.enable),
+    .ate_tp(ctrl.cfg.ate_tp),
+    .dom_tp_en(dom_tp_en),
+    .obs_mask(obs_mask),
+    .obs_mask_out(mask.obs_mask)
 );

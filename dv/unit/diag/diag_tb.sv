@@ -55,6 +55,9 @@ module diag_tb;
   // and the interval compare three edges after the interval's last unload
   logic [NUM_CHAINS-1:0] so_word;
   logic [NUM_CHAINS-1:0] chain_mask;
+  // observation register of the window, taken by the misr with the window's first unload
+  logic [NUM_TP-1:0] obs_word;
+  bit obs_first;
   bit fail_plan[MAX_INTERVALS];
   int unsigned compare_index;
   bit compare_stage[2];
@@ -64,6 +67,7 @@ module diag_tb;
     if (rst) begin
       misr_if.capture_valid <= 1'b0;
       misr_if.capture_data <= '0;
+      misr_if.obs_data <= '0;
       misr_if.interval_done <= 1'b0;
       misr_if.interval_fail <= 1'b0;
       compare_stage <= '{0, 0};
@@ -74,6 +78,7 @@ module diag_tb;
     end else begin
       misr_if.capture_valid <= misr_if.unload;
       if (misr_if.unload) misr_if.capture_data <= so_word & ~chain_mask;
+      if (misr_if.unload && obs_first) misr_if.obs_data <= obs_word;
       compare_stage[0] <= misr_if.unload && misr_if.interval_last && misr_if.interval_compare;
       fail_stage[0] <= fail_plan[compare_index];
       if (misr_if.unload && misr_if.interval_last && misr_if.interval_compare)
@@ -88,6 +93,9 @@ module diag_tb;
   // reference of the capture buffer and result, from the interface rules
   logic [NUM_CHAINS-1:0] expected_row[BUFFER_ROWS];
   int unsigned expected_rows;
+  logic [NUM_TP-1:0] expected_obs;
+  int unsigned obs_reads;
+  int unsigned obs_reads_nonzero;
   bit located;
   int unsigned located_interval;
   int unsigned intervals_compared;
@@ -161,6 +169,8 @@ module diag_tb;
     misr_if.interval_sig = '0;
     misr_if.interval_unload = 0;
     so_word = '0;
+    obs_word = '0;
+    obs_first = 0;
     ram_en = 0;
     ram_we = 0;
     ram_addr = '0;
@@ -247,6 +257,9 @@ module diag_tb;
           break;
         end
         so_word = random_chains();
+        // the register changes only at a window's first unload, and is often 0
+        obs_first = j == 0;
+        if (j == 0) obs_word = $urandom_range(3) == 0 ? '0 : $urandom();
         misr_if.unload = w > 0;
         misr_if.interval_unload = w > 0 && pattern % INTERVAL_PATS == INTERVAL_PATS - 1;
         misr_if.pattern_last = w > 0 && j == length - 1;
@@ -256,6 +269,7 @@ module diag_tb;
         if (misr_if.interval_unload && !located) begin
           expected_row[j] = so_word & ~chain_mask;
           expected_rows   = j + 1;
+          expected_obs    = obs_word;
           rows_written++;
         end
         shift++;
@@ -266,6 +280,8 @@ module diag_tb;
       misr_if.pattern_last = 0;
       misr_if.interval_last = 0;
       misr_if.slice_last = 0;
+      obs_first = 0;
+      obs_word = $urandom();
       if (!stopped) repeat ($urandom_range(MIN_WINDOW, MAX_WINDOW)) tick();
     end
 
@@ -313,11 +329,27 @@ module diag_tb;
     data = diag_if.read_data;
   endtask
 
-  // rows of the located pattern, 0 everywhere else
+  // rows of the located pattern, 0 everywhere else; DIAG_OBS at any row
   function automatic logic [31:0] expected_word(input int row, input int word);
-    if (!diag_if.result.valid || row >= expected_rows) return '0;
+    if (!diag_if.result.valid) return '0;
+    if (word == int'(DIAG_OBS_WORD)) return expected_obs;
+    if (row >= expected_rows || word >= DIAG_DATA_WORDS) return '0;
     return expected_row[row][32*word+:32];
   endfunction
+
+  task automatic check_obs(input string where);
+    logic [31:0] data;
+    for (int n = 0; n < 3; n++) begin
+      int row;
+      row = n == 0 ? 0 : $urandom_range(BUFFER_ROWS - 1);
+      read_buffer(row, DIAG_OBS_WORD, data);
+      obs_reads++;
+      if (data != '0) obs_reads_nonzero++;
+      if (data !== expected_word(row, DIAG_OBS_WORD))
+        error($sformatf("%s: DIAG_OBS at row %0d reads %h, expected %h", where, row, data,
+                        expected_word(row, DIAG_OBS_WORD)));
+    end
+  endtask
 
   task automatic check_buffer(input bit every_row);
     logic [31:0] data;
@@ -336,6 +368,7 @@ module diag_tb;
       end
     end
     if (reads < DIAG_ROWS * DIAG_DATA_WORDS) error("buffer not read at every row");
+    check_obs("buffer check");
   endtask
 
   function automatic void plan_fails(input int unsigned intervals, input int first);
@@ -542,6 +575,46 @@ module diag_tb;
     end
   endtask
 
+  // DIAG_OBS: the register of the captured interval, frozen with the buffer while later
+  // intervals fail with other registers, 0 without VALID, and read among DIAG_DATA reads
+  task automatic test_obs();
+    for (int n = 0; n < 8; n++) begin
+      int unsigned pats;
+      int first;
+      pats = random_pats(192);
+      if (pats < 3 * INTERVAL_PATS) pats = 3 * INTERVAL_PATS;
+      first = n % 4 == 3 ? -1 : $urandom_range(pats / INTERVAL_PATS - 2);
+      plan_fails(pats / INTERVAL_PATS, first);
+      if (first >= 0) for (int k = first; k < MAX_INTERVALS; k++) fail_plan[k] = 1;
+      failing_session($urandom_range(31));
+      diag_session(pats, $urandom_range(1, 40), n % 4 == 2 ? $urandom_range(pats * 10) : -1);
+      check_obs("after the session");
+      for (int m = 0; m < 40; m++) begin
+        logic [31:0] data;
+        int row;
+        int word;
+        row  = $urandom_range(BUFFER_ROWS - 1);
+        word = $urandom_range(3) == 0 ? DIAG_OBS_WORD : $urandom_range(DIAG_DATA_WORDS - 1);
+        read_buffer(row, word, data);
+        if (data !== expected_word(row, word))
+          error($sformatf("mixed read of row %0d word %0d: %h, expected %h", row, word, data,
+                          expected_word(row, word)));
+      end
+      if (n % 2) begin
+        pulse_clear();
+        check_obs("after a clear");
+      end
+    end
+    rst = 1;
+    tick();
+    rst = 0;
+    tick();
+    if (diag_if.result !== '0) error("DIAG not 0 after reset");
+    check_obs("after a reset");
+    $display("DIAG_OBS reads %0d, %0d of them nonzero", obs_reads, obs_reads_nonzero);
+    if (obs_reads_nonzero == 0) error("DIAG_OBS never read other than 0");
+  endtask
+
   // two macro rows of two padded columns each, for the row select of wtn_ram_1p
   localparam int unsigned RAM_WIDTH = 100;
   localparam int unsigned RAM_DEPTH = 512;
@@ -625,6 +698,9 @@ module diag_tb;
     int unsigned seed;
     cycle  = 0;
     errors = 0;
+    obs_reads = 0;
+    obs_reads_nonzero = 0;
+    expected_obs = '0;
     for (int k = 0; k < MAX_INTERVALS; k++) fail_plan[k] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "schedule";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -645,6 +721,7 @@ module diag_tb;
       "reset_pending": test_reset_pending();
       "random": test_random();
       "ram_rows": test_ram_rows();
+      "obs": test_obs();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

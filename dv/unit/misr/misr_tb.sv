@@ -12,18 +12,22 @@ module misr_tb;
   logic clk;
   logic rst;
   logic [NUM_CHAINS-1:0] dom_so;
+  logic [NUM_TP-1:0] dom_tp_obs;
 
   wtn_misr_if misr_if ();
   wtn_mask_if mask_if ();
   wtn_prpg_if prpg_if ();
   wtn_ctrl_if ctrl_if ();
+  wtn_occ_if occ_if ();
 
   wtn_misr u_misr (
       .clk(clk),
       .rst(rst),
       .dom_so(dom_so),
+      .dom_tp_obs(dom_tp_obs),
       .misr_if(misr_if),
       .mask_if(mask_if),
+      .occ_if(occ_if),
       .ctrl_if(ctrl_if),
       .cfg_if(ctrl_if)
   );
@@ -70,6 +74,56 @@ module misr_tb;
     for (int i = 0; i < NUM_CHAINS; i++) begin
       if (so[i] && !mask[i]) begin
         for (int n = 0; n < 3; n++) inputs[SPACE_COMPACTOR[i][n]] = !inputs[SPACE_COMPACTOR[i][n]];
+      end
+    end
+    return inputs;
+  endfunction
+
+  // observation compactor, read from the table in doc/tables.rst
+  int unsigned obs_rows[NUM_TP][3];
+  int unsigned obs_rows_read;
+
+  task automatic read_obs_table(input string path);
+    int fd;
+    int point;
+    int a;
+    int b;
+    int c;
+    bit in_table;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error($sformatf("cannot open %s", path));
+      return;
+    end
+    in_table = 0;
+    point = -1;
+    obs_rows_read = 0;
+    while (!$feof(fd) && obs_rows_read < NUM_TP) begin
+      void'($fgets(line, fd));
+      if (line == "Observation compactor\n") in_table = 1;
+      else if (in_table && $sscanf(line, "   * - %d", a) == 1) point = a;
+      else if (in_table && point >= 0 && $sscanf(line, "     - %d, %d, %d", a, b, c) == 3) begin
+        if (point >= NUM_TP) begin
+          error($sformatf("observation compactor row %0d in %s", point, path));
+        end else begin
+          obs_rows[point] = '{a, b, c};
+          obs_rows_read++;
+        end
+        point = -1;
+      end
+    end
+    $fclose(fd);
+    if (obs_rows_read != NUM_TP)
+      error($sformatf("%0d observation compactor rows in %s", obs_rows_read, path));
+  endtask
+
+  function automatic logic [LFSR_WIDTH-1:0] obs_compact(input logic [NUM_TP-1:0] points);
+    logic [LFSR_WIDTH-1:0] inputs;
+    inputs = '0;
+    for (int k = 0; k < NUM_TP; k++) begin
+      if (points[k]) begin
+        for (int n = 0; n < 3; n++) inputs[obs_rows[k][n]] = !inputs[obs_rows[k][n]];
       end
     end
     return inputs;
@@ -146,6 +200,13 @@ module misr_tb;
   bit prpg_known;
   int unsigned interval_hold;
   logic [LFSR_WIDTH-1:0] interval_held;
+  logic [NUM_TP-1:0] model_obs_reg;
+  logic [NUM_TP-1:0] model_obs_data;
+  bit model_obs_step;
+  bit model_first;
+  int unsigned obs_steps;
+  int unsigned obs_steps_nonzero;
+  int unsigned obs_data_checks;
 
   // strobes seen since the driver last looked
   bit final_seen[$];
@@ -181,6 +242,13 @@ module misr_tb;
     else if (model_step && misr_if.capture_data !== model_capture)
       error($sformatf("capture_data %h, expected %h", misr_if.capture_data, model_capture));
     if (model_step) capture_checks++;
+    if (misr_if.obs_data !== model_obs_data)
+      error($sformatf("obs_data %h, expected %h", misr_if.obs_data, model_obs_data));
+    obs_data_checks++;
+    if (model_obs_step) begin
+      obs_steps++;
+      if (model_obs_data != '0) obs_steps_nonzero++;
+    end
     if (misr_if.final_done) final_seen.push_back(misr_if.final_fail);
     if (misr_if.interval_done) interval_seen.push_back(misr_if.interval_fail);
     if (model_final_done) finals_checked++;
@@ -205,6 +273,10 @@ module misr_tb;
       model_interval_fail = 0;
       prpg_known = 0;
       interval_hold = 0;
+      model_obs_reg = '0;
+      model_obs_data = '0;
+      model_obs_step = 0;
+      model_first = 1;
     end else begin
       model_final_done = final_stage[1];
       model_final_fail = final_stage[1] && model_misr != model_golden;
@@ -222,7 +294,28 @@ module misr_tb;
       end
       if (misr_if.load) model_misr = '0;
       else if (model_step)
-        model_misr = misr_step(model_misr, compact(model_so, mask_if.chain_mask));
+        model_misr = misr_step(model_misr, compact(model_so, mask_if.chain_mask) ^
+                               (model_obs_step ? obs_compact(model_obs_data) : '0));
+
+      // observation register: the sample of each group's last capture pulse, taken into the misr
+      // with the first unload of the next window
+      if (misr_if.load) begin
+        model_obs_reg = '0;
+        model_obs_data = '0;
+        model_obs_step = 0;
+        model_first = 1;
+      end else begin
+        bit take;
+        take = misr_if.unload && model_first;
+        model_obs_step = take;
+        if (take) model_obs_data = model_obs_reg;
+        for (int k = 0; k < NUM_TP; k++) begin
+          if (occ_if.capture_pulse[k/TP_PER_GROUP])
+            model_obs_reg[k] = dom_tp_obs[k] && !mask_if.obs_mask[k];
+          else if (take) model_obs_reg[k] = 0;
+        end
+        if (misr_if.unload) model_first = misr_if.pattern_last;
+      end
       if (misr_if.load) model_golden = misr_if.golden;
       model_step = misr_if.unload;
       if (misr_if.unload) begin
@@ -260,6 +353,11 @@ module misr_tb;
   bit interval_match[MAX_INTERVALS];
   logic [LFSR_WIDTH-1:0] seed;
   logic [NUM_CHAINS-1:0] chain_mask;
+  logic [NUM_TP-1:0] obs_mask;
+  int unsigned no_pulse_percent;
+  // per pattern: the register its capture window leaves, and each group's capture pulses
+  logic [NUM_TP-1:0] obs_planned[];
+  int unsigned obs_pulses[][NUM_GROUPS];
   logic [NUM_CHAINS-1:0] response[];
   logic [LFSR_WIDTH-1:0] snapshot[MAX_INTERVALS];
   logic [LFSR_WIDTH-1:0] final_signature;
@@ -278,10 +376,23 @@ module misr_tb;
     do seed = random_word(); while (seed == '0);
     response = new[pats * chain_len];
     foreach (response[n]) response[n] = random_chains();
+    obs_planned = new[pats];
+    obs_pulses = new[pats];
+    foreach (obs_planned[p]) begin
+      obs_planned[p] = $urandom() & ~obs_mask;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        obs_pulses[p][g] = $urandom_range(99) < no_pulse_percent ? 0 : $urandom_range(1, MAX_PULSES);
+        if (obs_pulses[p][g] == 0) obs_planned[p][g*TP_PER_GROUP+:TP_PER_GROUP] = '0;
+      end
+    end
     value = '0;
     for (int p = 0; p < pats; p++) begin
-      for (int j = 0; j < chain_len; j++)
-      value = misr_step(value, compact(response[p*chain_len+j], chain_mask));
+      for (int j = 0; j < chain_len; j++) begin
+        logic [LFSR_WIDTH-1:0] inputs;
+        inputs = compact(response[p*chain_len+j], chain_mask);
+        if (j == 0) inputs ^= obs_compact(obs_planned[p]);
+        value = misr_step(value, inputs);
+      end
       if (p % INTERVAL_PATS == INTERVAL_PATS - 1) snapshot[p/INTERVAL_PATS] = value;
     end
     final_signature = value;
@@ -307,6 +418,54 @@ module misr_tb;
     idle_before(hold_interval, 0, 'x);
   endtask
 
+  // Outside a slice the capture pulses and observation nets are noise. Inside one, pulses come
+  // only where the plan puts them, and every net moves at every cycle.
+  bit slice_active;
+  logic [NUM_GROUPS-1:0] planned_pulse;
+  logic [NUM_TP-1:0] planned_obs;
+
+  task automatic drive_obs();
+    if (slice_active) begin
+      occ_if.capture_pulse = planned_pulse;
+      dom_tp_obs = planned_obs;
+    end else begin
+      occ_if.capture_pulse = NUM_GROUPS'($urandom());
+      dom_tp_obs = $urandom();
+    end
+    planned_pulse = '0;
+    planned_obs = $urandom();
+  endtask
+
+  // one capture window's pulses: each group pulses at its planned count of distinct cycles, and
+  // the last of them carries the planned register, with noise on the masked points
+  logic [NUM_GROUPS-1:0] gap_pulse[];
+  logic [NUM_TP-1:0] gap_obs[];
+
+  task automatic plan_gap(input int unsigned gap, input int unsigned pattern);
+    gap_pulse = new[gap];
+    gap_obs = new[gap];
+    foreach (gap_obs[n]) begin
+      gap_pulse[n] = '0;
+      gap_obs[n] = $urandom();
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      int unsigned cycles[$];
+      for (int n = 0; n < gap; n++) cycles.push_back(n);
+      cycles.shuffle();
+      while (cycles.size() > obs_pulses[pattern][g]) void'(cycles.pop_back());
+      cycles.sort();
+      foreach (cycles[n]) gap_pulse[cycles[n]][g] = 1;
+      if (cycles.size() > 0) begin
+        int unsigned last;
+        last = cycles[cycles.size()-1];
+        gap_obs[last][g*TP_PER_GROUP+:TP_PER_GROUP] =
+            (obs_planned[pattern][g*TP_PER_GROUP+:TP_PER_GROUP] &
+             ~obs_mask[g*TP_PER_GROUP+:TP_PER_GROUP]) |
+            (gap_obs[last][g*TP_PER_GROUP+:TP_PER_GROUP] & obs_mask[g*TP_PER_GROUP+:TP_PER_GROUP]);
+      end
+    end
+  endtask
+
   // idle cycle whose next cycle may unload the word next
   task automatic idle_before(input bit hold_interval, input bit next_known,
                              input logic [NUM_CHAINS-1:0] next);
@@ -321,6 +480,7 @@ module misr_tb;
     prpg_if.shift = 0;
     prpg_if.seed = random_word();
     drive_so(random_chains(), next_known, next);
+    drive_obs();
     tick();
   endtask
 
@@ -345,8 +505,11 @@ module misr_tb;
     prpg_if.load = 1;
     prpg_if.seed = seed;
     mask_if.chain_mask = chain_mask;
+    mask_if.obs_mask = obs_mask;
     drive_so(random_chains(), 0, 'x);
+    drive_obs();
     tick();
+    slice_active = 1;
     sequence_state = seed;
     shifts = 0;
     hold = 0;
@@ -354,12 +517,20 @@ module misr_tb;
     for (int w = 0; w <= pats; w++) begin
       int unsigned gap;
       gap = w == 0 ? $urandom_range(0, 2) : window + $urandom_range(0, gap_extra);
+      if (w > 0) plan_gap(gap, w - 1);
       for (int n = 0; n < gap; n++) begin
+        if (w > 0) begin
+          planned_pulse = gap_pulse[n];
+          planned_obs = gap_obs[n];
+        end
         if (n == gap - 1 && w > 0) idle_before(hold > 0, 1, response[(w-1)*chain_len]);
         else idle(hold > 0);
         if (hold > 0) hold--;
         elapsed++;
-        if (stop_after >= 0 && elapsed == stop_after) return;
+        if (stop_after >= 0 && elapsed == stop_after) begin
+          slice_active = 0;
+          return;
+        end
       end
 
       for (int j = 0; j < chain_len; j++) begin
@@ -394,9 +565,13 @@ module misr_tb;
         if (w > 0 && j < chain_len - 1)
           drive_so(response[pattern*chain_len+j], 1, response[pattern*chain_len+j+1]);
         else drive_so(w > 0 ? response[pattern*chain_len+j] : random_chains(), 0, 'x);
+        drive_obs();
         tick();
         elapsed++;
-        if (stop_after >= 0 && elapsed == stop_after) return;
+        if (stop_after >= 0 && elapsed == stop_after) begin
+          slice_active = 0;
+          return;
+        end
       end
     end
 
@@ -405,6 +580,7 @@ module misr_tb;
       idle(hold > 0);
       if (hold > 0) hold--;
     end
+    slice_active = 0;
     slices_run++;
     results_ok = 1;
     if (final_seen.size() != 1) begin
@@ -445,13 +621,14 @@ module misr_tb;
     end
     if (!results_ok)
       $display(
-          "slice %0d: P %0d C %0d W %0d diag %0b mask %h",
+          "slice %0d: P %0d C %0d W %0d diag %0b mask %h obs_mask %h",
           slices_run - 1,
           pats,
           chain_len,
           window,
           diag,
-          chain_mask
+          chain_mask,
+          obs_mask
       );
   endtask
 
@@ -587,6 +764,100 @@ module misr_tb;
     end
   endtask
 
+  // random observation mask with about percent of the points masked
+  function automatic logic [NUM_TP-1:0] random_obs_mask(input int unsigned percent);
+    logic [NUM_TP-1:0] mask;
+    for (int k = 0; k < NUM_TP; k++) mask[k] = $urandom_range(99) < percent;
+    return mask;
+  endfunction
+
+  // test points on: random observation masks and capture pulses, diagnostic slices included
+  task automatic test_tp_slices(input bit mismatches);
+    gap_extra = 6;
+    for (int n = 0; n < 24; n++) begin
+      obs_mask = random_obs_mask(n % 4 == 0 ? 0 : $urandom_range(0, 60));
+      no_pulse_percent = $urandom_range(0, 40);
+      random_slice(64, 24, n % 3 == 0, mismatches ? $urandom_range(1) : 1,
+                   n % 3 == 0 ? int'($urandom_range(3)) : -1, $urandom_range(0, 30));
+    end
+  endtask
+
+  // every observation mask shape: none, all, one point open, one group open, one point masked
+  task automatic test_tp_masks();
+    gap_extra = 3;
+    no_pulse_percent = 10;
+    for (int n = 0; n < NUM_TP + 12; n++) begin
+      if (n < NUM_TP) begin
+        obs_mask = '1;
+        obs_mask[n] = 0;
+      end else if (n < NUM_TP + 4) begin
+        obs_mask = '1;
+        obs_mask[(n-NUM_TP)*TP_PER_GROUP+:TP_PER_GROUP] = '0;
+      end else if (n < NUM_TP + 8) begin
+        obs_mask = '0;
+        obs_mask[$urandom_range(NUM_TP-1)] = 1;
+      end else begin
+        obs_mask = n % 2 ? '0 : '1;
+      end
+      random_slice(32, 6, n % 2, 1, -1, 10);
+    end
+  endtask
+
+  // groups that skip capture windows, single-cell chains whose first unload is also the last,
+  // and the shortest windows
+  task automatic test_tp_gaps();
+    for (int n = 0; n < 16; n++) begin
+      gap_extra = n % 2 ? 0 : 20;
+      window = n % 4 < 2 ? MIN_WINDOW : $urandom_range(MIN_WINDOW, MAX_WINDOW);
+      chain_mask = random_mask(10);
+      obs_mask = random_obs_mask(20);
+      no_pulse_percent = n % 4 == 3 ? 100 : $urandom_range(30, 80);
+      plan_slice(random_pats(64), n % 3 == 0 ? 1 : $urandom_range(1, 4), n % 2, $urandom_range(1),
+                 n % 3 == 0 ? -1 : int'($urandom_range(3)));
+      run_slice(-1);
+      if (n % 2) repeat ($urandom_range(0, 30)) idle(0);
+    end
+  endtask
+
+  // the shared observation compactor table: equal to the one in doc/tables.rst, three distinct
+  // inputs per point, no input with more than two points, no triple of another point or a chain
+  task automatic check_obs_table();
+    int unsigned load[LFSR_WIDTH];
+    int unsigned rows[$][3];
+    load = '{default: 0};
+    for (int i = 0; i < NUM_CHAINS; i++) begin
+      int unsigned row[3];
+      row = '{SPACE_COMPACTOR[i][0], SPACE_COMPACTOR[i][1], SPACE_COMPACTOR[i][2]};
+      row.sort();
+      rows.push_back(row);
+    end
+    for (int k = 0; k < NUM_TP; k++) begin
+      int unsigned row[3];
+      for (int n = 0; n < 3; n++) begin
+        if (OBS_COMPACTOR[k][n] != 6'(obs_rows[k][n]))
+          error($sformatf("observation compactor point %0d input %0d: rtl %0d, document %0d", k, n,
+                          OBS_COMPACTOR[k][n], obs_rows[k][n]));
+        if (obs_rows[k][n] >= LFSR_WIDTH) error($sformatf("point %0d feeds no misr input", k));
+        else load[obs_rows[k][n]]++;
+      end
+      row = obs_rows[k];
+      row.sort();
+      if (row[0] == row[1] || row[1] == row[2])
+        error($sformatf("observation compactor row %0d repeats an input", k));
+      foreach (rows[r])
+      if (rows[r] == row)
+        error($sformatf(
+              "observation point %0d feeds the inputs of %s %0d",
+              k,
+              r < NUM_CHAINS ? "chain" : "point",
+              r < NUM_CHAINS ? r : r - NUM_CHAINS
+              ));
+      rows.push_back(row);
+    end
+    foreach (load[k])
+      if (load[k] > 2) error($sformatf("misr input %0d takes %0d observation points", k, load[k]));
+  endtask
+
   // the shared compactor table as the specification describes it
   task automatic check_compactor_table();
     int unsigned load[LFSR_WIDTH];
@@ -608,6 +879,7 @@ module misr_tb;
 
   initial begin
     int unsigned test_seed;
+    string obs_table_path;
     errors = 0;
     cycle = 0;
     slices_run = 0;
@@ -626,11 +898,27 @@ module misr_tb;
     so_next_known = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "slices";
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
+    if (!$value$plusargs("tables=%s", obs_table_path)) obs_table_path = "doc/tables.rst";
     void'($urandom(test_seed));
 
     ctrl_if.cfg = '0;
     mask_if.chain_mask = '0;
     mask_if.ate_mask = '0;
+    obs_mask = '1;
+    mask_if.obs_mask = '1;
+    no_pulse_percent = 20;
+    slice_active = 0;
+    planned_pulse = '0;
+    planned_obs = '0;
+    occ_if.capture_pulse = '0;
+    dom_tp_obs = '0;
+    obs_steps = 0;
+    obs_steps_nonzero = 0;
+    obs_data_checks = 0;
+    model_obs_reg = '0;
+    model_obs_data = '0;
+    model_obs_step = 0;
+    model_first = 1;
     misr_if.interval_compare = 0;
     rst = 1;
     idle(0);
@@ -640,6 +928,8 @@ module misr_tb;
     idle(0);
     if (misr_if.signature !== '0 || ctrl_if.misr_value !== '0) error("misr not 0 after reset");
     check_compactor_table();
+    read_obs_table(obs_table_path);
+    check_obs_table();
 
     case (test_name)
       "slices": test_slices(0);
@@ -660,6 +950,24 @@ module misr_tb;
         rising_late = 1;
         test_reset();
       end
+      "tp_slices": test_tp_slices(0);
+      "tp_slices_fail": test_tp_slices(1);
+      "tp_masks": test_tp_masks();
+      "tp_gaps": test_tp_gaps();
+      "tp_full_slice": begin
+        obs_mask = random_obs_mask(25);
+        no_pulse_percent = 10;
+        test_full_slice(256, 150);
+      end
+      "tp_reset": begin
+        obs_mask = random_obs_mask(25);
+        no_pulse_percent = 20;
+        test_reset();
+      end
+      "tp_phase": begin
+        obs_mask = random_obs_mask(25);
+        test_phase(4'h5);
+      end
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -668,8 +976,15 @@ module misr_tb;
              slices_run, slices_failing, intervals_failing, finals_checked, intervals_checked);
     $display("signature checks %0d, prpg checks %0d, capture checks %0d", signature_checks,
              prpg_checks, capture_checks);
+    $display("observation steps %0d (%0d with a nonzero register), obs_data checks %0d", obs_steps,
+             obs_steps_nonzero, obs_data_checks);
     if (slices_run == 0 || finals_checked == 0 || prpg_checks == 0 || capture_checks == 0)
       error("nothing compared");
+    if (obs_steps == 0) error("no observation step compared");
+    if (test_name.substr(0, 2) == "tp_" && obs_steps_nonzero == 0)
+      error("no observation step with a nonzero register");
+    if (test_name.substr(0, 2) != "tp_" && obs_steps_nonzero != 0)
+      error("an observation register other than 0 with every point masked");
     if (errors == 0) $display("PASS %s seed %0d", test_name, test_seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, test_seed, errors);
     $finish;

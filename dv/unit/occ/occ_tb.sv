@@ -125,6 +125,12 @@ module occ_tb;
   int unsigned trains;
   int unsigned trains_busy_seen;
 
+  // capture-train pulses: expected from the train schedule, seen on capture_pulse in the cycle
+  // that ends at the edge
+  bit expected_capture[NUM_GROUPS][RING];
+  bit seen_capture[NUM_GROUPS][RING];
+  int unsigned capture_marks;
+
   // clk_sys pulses per edge, kept for the launch-on-shift tests
   bit log_pulses;
   bit [NUM_GROUPS-1:0] pulse_log[int];
@@ -146,6 +152,7 @@ module occ_tb;
           expected_fall[g][e%RING] = 0;
         end
         expected[g][(n+1)%RING] = 1;
+        for (int e = n + 1; e < n + RING / 2; e++) expected_capture[g][e%RING] = 0;
       end
     end else begin
       if (occ_if.stop) train_busy_until = n;
@@ -154,6 +161,7 @@ module occ_tb;
         for (int e = n + 1; e < n + RING / 2; e++) begin
           expected[g][e%RING] = 0;
           expected_fall[g][e%RING] = 0;
+          expected_capture[g][e%RING] = 0;
         end
       end
       if (!occ_if.stop)
@@ -165,12 +173,18 @@ module occ_tb;
         if (capture.launch) begin
           // launch-on-shift: one pulse on every unmasked group at the next edge
           for (int g = 0; g < NUM_GROUPS; g++)
-          if (!capture.group_mask[g]) expected[g][(n+1)%RING] = 1;
+          if (!capture.group_mask[g]) begin
+            expected[g][(n+1)%RING] = 1;
+            expected_capture[g][(n+1)%RING] = 1;
+          end
           last_train_edge = n + 1;
         end else begin
           for (int t = 0; t < train_length(capture); t++) begin
             for (int g = 0; g < NUM_GROUPS; g++)
-            if (train_pulse(capture, g, t)) expected[g][(n+1+t)%RING] = 1;
+            if (train_pulse(capture, g, t)) begin
+              expected[g][(n+1+t)%RING] = 1;
+              expected_capture[g][(n+1+t)%RING] = 1;
+            end
           end
           last_train_edge = n + train_length(capture);
         end
@@ -195,6 +209,7 @@ module occ_tb;
             expected_fall[g][(n+1)%RING] = 1;
             if (expected[g][(n+1)%RING]) dropped_rise++;
             expected[g][(n+1)%RING] = 0;
+            expected_capture[g][(n+1)%RING] = 0;
           end
         end
       end
@@ -239,6 +254,15 @@ module occ_tb;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       bit want;
       bit seen;
+      want = expected_capture[g][n%RING];
+      seen = seen_capture[g][n%RING];
+      if (compare_enable && want != seen)
+        error($sformatf("group %0d edge %0d: capture_pulse %0b, expected %0b", g, n, seen, want));
+      if (compare_enable && seen && !observed[g][n%RING])
+        error($sformatf("group %0d edge %0d: capture_pulse without a dom_clk pulse", g, n));
+      if (compare_enable && seen) capture_marks++;
+      expected_capture[g][n%RING] = 0;
+      seen_capture[g][(n+1)%RING] = occ_if.capture_pulse[g];
       want = expected[g][n%RING];
       seen = observed[g][n%RING];
       if (compare_enable && want != seen)
@@ -471,6 +495,61 @@ module occ_tb;
       capture_window();
     end
     shift_burst(chain_len);
+  endtask
+
+  // capture_pulse in every kind of capture window: launch-on-capture together and staggered under
+  // every group mask, launch-on-shift, and ate capture windows between tester shifts
+  task automatic test_capture_pulse();
+    int unsigned marks[3];
+    int unsigned start;
+    int unsigned latency;
+    cfg_capture_t capture;
+
+    start = capture_marks;
+    for (int n = 0; n < 60; n++) begin
+      capture = random_capture();
+      capture.stagger = 1'(n % 2);
+      capture.group_mask = 4'(n % 15);
+      configure(capture);
+      repeat (2) tick();
+      run_windows($urandom_range(1, 3), $urandom_range(1, 6));
+      repeat (4) tick();
+    end
+    marks[0] = capture_marks - start;
+
+    start = capture_marks;
+    for (int mask = 0; mask < 15; mask++) begin
+      capture = random_capture();
+      capture.group_mask = 4'(mask);
+      capture.launch = 1;
+      configure(capture);
+      repeat (2) tick();
+      run_los_windows($urandom_range(1, 3), $urandom_range(1, 6), LOS_QUIET);
+      repeat ($urandom_range(0, 3)) tick();
+    end
+    marks[1] = capture_marks - start;
+
+    start = capture_marks;
+    drifting_tester();
+    select_timed(latency, 40);
+    running_only = 1;
+    for (int n = 0; n < 30; n++) begin
+      capture = random_capture();
+      capture.group_mask = 4'(n % 15);
+      configure(capture);
+      shift_mode = 1;
+      repeat ($urandom_range(2, 20)) tick();
+      end_tester_shift();
+      deselect_timed(latency, 40);
+      ate_capture_window();
+      select_timed(latency, 40);
+    end
+    leave_tester(40);
+    marks[2] = capture_marks - start;
+
+    $display("capture_pulse marks: launch-on-capture %0d, launch-on-shift %0d, ate %0d", marks[0],
+             marks[1], marks[2]);
+    foreach (marks[kind]) if (marks[kind] == 0) error($sformatf("no capture_pulse of kind %0d", kind));
   endtask
 
   // launch-on-shift
@@ -1933,6 +2012,7 @@ module occ_tb;
     tester_running = 0;
     trains = 0;
     trains_busy_seen = 0;
+    capture_marks = 0;
     tester_half = TST_HALF;
     tester_rises = 0;
     shift_mode = 0;
@@ -1993,6 +2073,7 @@ module occ_tb;
       "tester_pause": test_tester_pause();
       "reset_tester": test_reset_tester();
       "los_mask_sweep": test_los_mask_sweep();
+      "capture_pulse": test_capture_pulse();
       "los_stop": test_los_stop();
       "los_back_to_back": test_los_back_to_back();
       "los_alternate": test_los_alternate();
@@ -2013,6 +2094,8 @@ module occ_tb;
              compared_pulses[1], compared_pulses[2], compared_pulses[3], trains);
     if (compared_pulses[0] + compared_pulses[1] + compared_pulses[2] + compared_pulses[3] == 0)
       error("no pulse compared");
+    $display("capture_pulse marks compared %0d", capture_marks);
+    if (trains > 0 && capture_marks == 0) error("capture trains ran but no capture_pulse was seen");
     if (compared_fall_pulses.sum() > 0)
       $display(
           "falling-edge pulses compared per group: %0d %0d %0d %0d, rounds %0d",
