@@ -1,5 +1,7 @@
 dv/cut/cut_pkg.sv
+dv/cut/cut_tp_pkg.sv
 dv/cut/cut_scan_group.sv
+dv/cut/cut_test_points.sv
 dv/cut/cut_cell.sv
 dv/cut/cut_delay.sv
 dv/cut/cut_probe.sv

@@ -8,16 +8,32 @@ module cut_output
     output logic [OUTPUT_BITS-1:0] scan_q,
     input  logic                   hold_en,
     input  sum_t                   y_in,
-    output sum_t                   fn_out
+    output sum_t                   fn_out,
+    input  logic [   TP_COUNT-1:0] tp_en,
+    output logic [   TP_COUNT-1:0] tp_obs
 );
 
   sum_t result_q;
+  sum_t result_seen;
   sum_t result_d;
+  sum_t result_forced;
   sum_t result_next;
   sum_t hold_q;
 
+  cut_test_points #(
+      .UNIT (UNIT_OUTPUT),
+      .WIDTH(OUTPUT_BITS)
+  ) u_points (
+      .tp_en     (tp_en),
+      .state_q   (result_q),
+      .state_seen(result_seen),
+      .state_d   (result_d),
+      .state_next(result_forced),
+      .tp_obs    (tp_obs)
+  );
+
   always_comb begin
-    result_d = result_q;
+    result_d = result_seen;
     result_d.valid = y_in.valid;
     if (y_in.valid) result_d.total = y_in.total;
   end
@@ -25,7 +41,7 @@ module cut_output
   always_comb begin
     if (scan_en) result_next = scan_d;
     else if (!rst_n) result_next = '0;
-    else result_next = result_d;
+    else result_next = result_forced;
   end
 
   // The hold register is not scanned and follows the next result while hold
@@ -36,6 +52,6 @@ module cut_output
   end
 
   assign scan_q = result_q;
-  assign fn_out = hold_en ? hold_q : result_q;
+  assign fn_out = hold_en ? hold_q : result_seen;
 
 endmodule

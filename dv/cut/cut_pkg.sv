@@ -106,6 +106,22 @@ package cut_pkg;
   localparam int unsigned X_CHAIN_COUNT = 3;
   localparam int unsigned X_CHAINS[X_CHAIN_COUNT] = '{39, 119, 159};
 
+  // test points
+  localparam int unsigned TP_COUNT = 32;
+  localparam int unsigned TP_PER_GROUP = TP_COUNT / GROUPS;
+
+  // Units that can carry test points, on a bit of their scan state. Cell k is unit k.
+  localparam int unsigned UNIT_INPUT = CELLS;
+  localparam int unsigned UNIT_OUTPUT = CELLS + 1;
+  localparam int unsigned UNIT_GAP1 = CELLS + 2;
+  localparam int unsigned UNIT_GAP2_GROUP1 = CELLS + 3;
+  localparam int unsigned UNIT_GAP2_GROUP2 = CELLS + 4;
+  localparam int unsigned UNIT_GAP2_GROUP0 = CELLS + 5;
+  localparam int unsigned UNIT_GAP3_GROUP2 = CELLS + 6;
+  localparam int unsigned UNIT_GAP3_GROUP3 = CELLS + 7;
+  localparam int unsigned UNIT_GAP4 = CELLS + 8;
+  localparam int unsigned UNITS = CELLS + 9;
+
   function automatic int unsigned cell_group(int unsigned index);
     if (index >= GROUP3_FIRST_CELL) return 3;
     if (index >= GROUP2_FIRST_CELL) return 2;

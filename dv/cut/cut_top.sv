@@ -10,6 +10,8 @@ module cut_top
     input  logic                    dom_iso_en,
     input  logic                    dom_hold_en,
     input  logic                    dom_mem_bypass,
+    input  logic [    TP_COUNT-1:0] dom_tp_en,
+    output logic [    TP_COUNT-1:0] dom_tp_obs,
     input  logic [ FN_IN_WIDTH-1:0] fn_in,
     output logic [FN_OUT_WIDTH-1:0] fn_out,
     input  logic [WEIGHT_WIDTH-1:0] x_mem_data,
@@ -69,6 +71,9 @@ module cut_top
   pixel_t gap3_x;
   pixel_t gap4_x;
 
+  // observation points of every unit
+  logic [UNITS-1:0][TP_COUNT-1:0] unit_obs;
+
   // coefficient memory
   logic coef_write;
   logic [COEF_ADDR_WIDTH-1:0] coef_write_addr;
@@ -115,7 +120,9 @@ module cut_top
       .coef_read_addr (coef_read_addr),
       .coef_read_data (coef_read_data),
       .x_out          (input_x),
-      .weight_out     (input_weight)
+      .weight_out     (input_weight),
+      .tp_en          (dom_tp_en),
+      .tp_obs         (unit_obs[UNIT_INPUT])
   );
 
   cut_ram u_coef_ram (
@@ -146,7 +153,9 @@ module cut_top
       assign cell_x_in[index] = cell_x_out[index-1];
     end
 
-    cut_cell u_cell (
+    cut_cell #(
+        .UNIT(index)
+    ) u_cell (
         .clk       (dom_clk[cell_group(index)]),
         .rst_n     (dom_rst_n),
         .scan_en   (dom_se),
@@ -157,12 +166,15 @@ module cut_top
         .y_in      (index == 0 ? '0 : cell_y_out[index==0?0 : index-1]),
         .y_out     (cell_y_out[index]),
         .weight_in (index == 0 ? input_weight : cell_weight_out[index==0?0 : index-1]),
-        .weight_out(cell_weight_out[index])
+        .weight_out(cell_weight_out[index]),
+        .tp_en     (dom_tp_en),
+        .tp_obs    (unit_obs[index])
     );
   end
 
   // row-gap lines
   cut_delay #(
+      .UNIT  (UNIT_GAP1),
       .STAGES(ROW_GAP)
   ) u_gap1 (
       .clk    (dom_clk[0]),
@@ -171,10 +183,13 @@ module cut_top
       .scan_d (gap1_d),
       .scan_q (gap1_q),
       .x_in   (cell_x_out[4]),
-      .x_out  (gap1_x)
+      .x_out  (gap1_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP1])
   );
 
   cut_delay #(
+      .UNIT  (UNIT_GAP2_GROUP1),
       .STAGES(GAP2_STAGES_GROUP1)
   ) u_gap2_group1 (
       .clk    (dom_clk[1]),
@@ -183,10 +198,13 @@ module cut_top
       .scan_d (gap2_group1_d),
       .scan_q (gap2_group1_q),
       .x_in   (cell_x_out[9]),
-      .x_out  (gap2_group1_x)
+      .x_out  (gap2_group1_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP2_GROUP1])
   );
 
   cut_delay #(
+      .UNIT  (UNIT_GAP2_GROUP2),
       .STAGES(GAP2_STAGES_GROUP2)
   ) u_gap2_group2 (
       .clk    (dom_clk[2]),
@@ -195,10 +213,13 @@ module cut_top
       .scan_d (gap2_group2_d),
       .scan_q (gap2_group2_q),
       .x_in   (gap2_group1_x),
-      .x_out  (gap2_group2_x)
+      .x_out  (gap2_group2_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP2_GROUP2])
   );
 
   cut_delay #(
+      .UNIT  (UNIT_GAP2_GROUP0),
       .STAGES(GAP2_STAGES_GROUP0)
   ) u_gap2_group0 (
       .clk    (dom_clk[0]),
@@ -207,10 +228,13 @@ module cut_top
       .scan_d (gap2_group0_d),
       .scan_q (gap2_group0_q),
       .x_in   (gap2_group2_x),
-      .x_out  (gap2_x)
+      .x_out  (gap2_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP2_GROUP0])
   );
 
   cut_delay #(
+      .UNIT  (UNIT_GAP3_GROUP2),
       .STAGES(GAP3_STAGES_GROUP2)
   ) u_gap3_group2 (
       .clk    (dom_clk[2]),
@@ -219,10 +243,13 @@ module cut_top
       .scan_d (gap3_group2_d),
       .scan_q (gap3_group2_q),
       .x_in   (cell_x_out[14]),
-      .x_out  (gap3_group2_x)
+      .x_out  (gap3_group2_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP3_GROUP2])
   );
 
   cut_delay #(
+      .UNIT  (UNIT_GAP3_GROUP3),
       .STAGES(GAP3_STAGES_GROUP3)
   ) u_gap3_group3 (
       .clk    (dom_clk[3]),
@@ -231,10 +258,13 @@ module cut_top
       .scan_d (gap3_group3_d),
       .scan_q (gap3_group3_q),
       .x_in   (gap3_group2_x),
-      .x_out  (gap3_x)
+      .x_out  (gap3_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP3_GROUP3])
   );
 
   cut_delay #(
+      .UNIT  (UNIT_GAP4),
       .STAGES(ROW_GAP)
   ) u_gap4 (
       .clk    (dom_clk[3]),
@@ -243,7 +273,9 @@ module cut_top
       .scan_d (gap4_d),
       .scan_q (gap4_q),
       .x_in   (cell_x_out[19]),
-      .x_out  (gap4_x)
+      .x_out  (gap4_x),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_GAP4])
   );
 
   // result towards the other domains
@@ -255,8 +287,15 @@ module cut_top
       .scan_q (output_q),
       .hold_en(dom_hold_en),
       .y_in   (cell_y_out[CELLS-1]),
-      .fn_out (fn_out)
+      .fn_out (fn_out),
+      .tp_en  (dom_tp_en),
+      .tp_obs (unit_obs[UNIT_OUTPUT])
   );
+
+  always_comb begin
+    dom_tp_obs = '0;
+    for (int unit = 0; unit < UNITS; unit++) dom_tp_obs |= unit_obs[unit];
+  end
 
   // uncontrolled capture cells
   cut_probe #(

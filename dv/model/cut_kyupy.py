@@ -1,3 +1,4 @@
+import os
 import pickle
 from pathlib import Path
 
@@ -18,6 +19,8 @@ X = 2
 FN_IN_WIDTH = 20
 MEM_DATA_WIDTH = 4
 PROBE_WIDTH = 16
+TP_COUNT = 32
+TP_PER_GROUP = TP_COUNT // GROUPS
 
 # uncontrolled capture cells (chain, cell), in x_probe bit order
 X_CELLS = ([(39, CHAIN_LENGTH - 3 + bit) for bit in range(3)]
@@ -26,8 +29,11 @@ X_CELLS = ([(39, CHAIN_LENGTH - 3 + bit) for bit in range(3)]
 X_CHAINS = (39, 119, 159)
 
 ROOT = Path(__file__).resolve().parents[2]
-NETLIST = ROOT / 'build' / 'cut' / 'cut_capture.v'
-SCAN_NETLIST = ROOT / 'build' / 'cut' / 'cut_scan.v'
+
+# CUT_BUILD moves the netlists out of the shared build/cut, for a run on a changed core
+CUT_BUILD = ROOT / os.environ.get('CUT_BUILD', 'build/cut')
+NETLIST = CUT_BUILD / 'cut_capture.v'
+SCAN_NETLIST = CUT_BUILD / 'cut_scan.v'
 
 YOSYS_GATES = TechLib(r"""
 $_BUF_   input(A)     output(Y) Y=BUF1(A) ;
@@ -110,6 +116,15 @@ def pulse_schedule(pulses, mask=0, stagger=False):
             for cycle in range(length)]
 
 
+def schedule_observation(schedule):
+    """Index of the last cycle of a schedule that pulses each group, None for a group never pulsed."""
+    last = [None] * GROUPS
+    for cycle, groups in enumerate(schedule):
+        for group in groups:
+            last[group] = cycle
+    return last
+
+
 def _bits(value, width, patterns):
     value = np.broadcast_to(np.asarray(value, dtype=np.int64), (patterns,))
     return ((value[:, None] >> np.arange(width)) & 1).astype(np.uint8)
@@ -134,6 +149,7 @@ class CutSim:
         self.port_s_locs = {}
         for index, node in enumerate(self.circuit.io_nodes):
             self.port_s_locs[node.name] = index
+        self.has_test_points = 'dom_tp_en[0]' in self.port_s_locs and 'dom_tp_obs[0]' in self.port_s_locs
 
     def _sim(self, m):
         if m not in self.sims:
@@ -164,10 +180,11 @@ class CutSim:
         return values
 
     def capture(self, state, pulses, mask=0, stagger=False, iso=True, bypass=True,
-                fn_in=None, mem_data=None, probe=None):
-        return self.clock(state, pulse_schedule(pulses, mask, stagger), iso, bypass, fn_in, mem_data, probe)
+                fn_in=None, mem_data=None, probe=None, tp_en=0, observe=False):
+        return self.clock(state, pulse_schedule(pulses, mask, stagger), iso, bypass, fn_in, mem_data, probe,
+                          tp_en, observe)
 
-    def _inputs(self, count, iso, bypass, fn_in, mem_data, probe, scan_in=None):
+    def _inputs(self, count, iso, bypass, fn_in, mem_data, probe, scan_in=None, tp_en=0):
         if iso:
             fn_in = 0
         if bypass:
@@ -192,6 +209,10 @@ class CutSim:
         }
         if scan_in is not None:
             inputs['dom_si'][:, :count] = np.asarray(scan_in, dtype=np.uint8).T
+        if self.has_test_points:
+            inputs['dom_tp_en'] = sources(tp_en, TP_COUNT)
+        elif tp_en is None or np.any(np.asarray(tp_en) != 0):
+            raise ValueError('the netlist has no test points')
         return inputs
 
     def _load(self, sim, m, inputs, state):
@@ -209,23 +230,41 @@ class CutSim:
             raise ValueError(f'state shape {state.shape}')
         return state
 
-    def clock(self, state, schedule, iso=True, bypass=True, fn_in=None, mem_data=None, probe=None):
-        """Scan state after capture cycles, each a tuple of the groups pulsed in it."""
+    def clock(self, state, schedule, iso=True, bypass=True, fn_in=None, mem_data=None, probe=None,
+              tp_en=0, observe=False):
+        """Scan state after capture cycles, each a tuple of the groups pulsed in it. tp_en is held on
+        dom_tp_en in every cycle, one int for all patterns or one per pattern. With observe the call
+        returns (state, obs), obs [patterns, TP_COUNT] holding dom_tp_obs[k] before the last cycle
+        that pulses group k // TP_PER_GROUP, and 0 for a group that no cycle pulses."""
         state = self._check_state(state)
         count = state.shape[0]
+        schedule = list(schedule)
         unknown_source = (fn_in is None and not iso) or (mem_data is None and not bypass) or probe is None
-        m = 4 if unknown_source or (state == X).any() else 2
+        m = 4 if unknown_source or tp_en is None or (state == X).any() else 2
         sim = self._sim(m)
         mdim = sim.mdim
-        cells = self._load(sim, m, self._inputs(count, iso, bypass, fn_in, mem_data, probe), state)
+        cells = self._load(sim, m, self._inputs(count, iso, bypass, fn_in, mem_data, probe, tp_en=tp_en), state)
         other = self._to_bp(np.full((len(self.other_s_locs), self.patterns), X if m == 4 else 0, dtype=np.uint8), m)
+        if observe:
+            if not self.has_test_points:
+                raise ValueError('the netlist has no test points')
+            obs_locs = self._port_locs('dom_tp_obs', TP_COUNT)
+            obs = np.zeros((TP_COUNT, self.patterns), dtype=np.uint8)
+            last = schedule_observation(schedule)
 
-        for groups in schedule:
+        for cycle, groups in enumerate(schedule):
             sim.s[0, self.cell_s_locs, :mdim] = cells
             sim.s[0, self.other_s_locs, :mdim] = other
             sim.s_to_c()
             sim.c_prop()
             sim.c_to_s()
+            if observe:
+                sampled = [group for group in groups if last[group] == cycle]
+                if sampled:
+                    values = self._from_bp(sim.s[1, obs_locs, :mdim], m)
+                    for group in sampled:
+                        span = slice(group * TP_PER_GROUP, (group + 1) * TP_PER_GROUP)
+                        obs[span] = values[span]
             captured = sim.s[1, self.cell_s_locs, :mdim]
             for group in groups:
                 span = slice(group * GROUP_CELLS, (group + 1) * GROUP_CELLS)
@@ -234,7 +273,10 @@ class CutSim:
                 other = sim.s[1, self.other_s_locs, :mdim].copy()
 
         result = self._from_bp(cells, m)[:, :count]
-        return result.T.reshape(count, CHAINS, CHAIN_LENGTH).copy()
+        result = result.T.reshape(count, CHAINS, CHAIN_LENGTH).copy()
+        if observe:
+            return result, obs[:, :count].T.copy()
+        return result
 
 
 class ScanSim(CutSim):
@@ -245,12 +287,12 @@ class ScanSim(CutSim):
         if 'dom_se' not in self.port_s_locs:
             raise ValueError(f'{netlist} has no dom_se port')
 
-    def _inputs(self, count, iso, bypass, fn_in, mem_data, probe, scan_in=None, scan_enable=0):
-        inputs = super()._inputs(count, iso, bypass, fn_in, mem_data, probe, scan_in)
+    def _inputs(self, count, iso, bypass, fn_in, mem_data, probe, scan_in=None, tp_en=0, scan_enable=0):
+        inputs = super()._inputs(count, iso, bypass, fn_in, mem_data, probe, scan_in, tp_en)
         inputs['dom_se'] = np.full((1, self.patterns), scan_enable, dtype=np.uint8)
         return inputs
 
-    def shift(self, state, scan_in, probe=None):
+    def shift(self, state, scan_in, probe=None, tp_en=0):
         """Scan state after one shift edge with dom_se = 1, every group pulsed; scan_in is [patterns, CHAINS]."""
         state = self._check_state(state)
         count = state.shape[0]
@@ -259,7 +301,7 @@ class ScanSim(CutSim):
             raise ValueError(f'scan-in shape {scan_in.shape}')
         m = 4
         sim = self._sim(m)
-        inputs = self._inputs(count, True, True, 0, 0, probe, scan_in, scan_enable=1)
+        inputs = self._inputs(count, True, True, 0, 0, probe, scan_in, tp_en, scan_enable=1)
         sim.s[0, self.cell_s_locs, :sim.mdim] = self._load(sim, m, inputs, state)
         sim.s[0, self.other_s_locs, :sim.mdim] = self._to_bp(
             np.full((len(self.other_s_locs), self.patterns), X, dtype=np.uint8), m)

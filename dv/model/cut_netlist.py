@@ -1,26 +1,29 @@
 #!/usr/bin/env python3
 # usage: python3 dv/model/cut_netlist.py <out.txt> [netlist.v ...]
 #
-# Checks the staggered-shift integration rule on the Yosys netlists of the core under test
-# (build/cut/cut_capture.v and build/cut/cut_scan.v unless others are given) and writes the
+# Checks the staggered-shift and test-point integration rules on the Yosys netlists of the core under test
+# (cut_capture.v and cut_scan.v in build/cut, or in CUT_BUILD, unless others are given) and writes the
 # flops on each dom_clk group, one "<key> <group> <hex value>" per line:
 #   group_flops <g> <count>        every flop whose clock is dom_clk[g]
 #   group_scan_flops <g> <count>   the scan cells of chains 40g to 40g+39
-# The exit status is 1 when a netlist breaks the rule or cannot be read.
+# The exit status is 1 when a netlist breaks a rule or cannot be read.
 
+import os
 import re
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-CAPTURE_NETLIST = ROOT / 'build' / 'cut' / 'cut_capture.v'
-SCAN_NETLIST = ROOT / 'build' / 'cut' / 'cut_scan.v'
+CUT_BUILD = ROOT / os.environ.get('CUT_BUILD', 'build/cut')
+CAPTURE_NETLIST = CUT_BUILD / 'cut_capture.v'
+SCAN_NETLIST = CUT_BUILD / 'cut_scan.v'
 
 GROUPS = 4
 CHAINS = 160
 CHAIN_LENGTH = 150
 GROUP_CHAINS = CHAINS // GROUPS
 SCAN_CELLS = CHAINS * CHAIN_LENGTH
+TP_PER_GROUP = 8
 
 # bit ids of the constants
 ZERO, ONE, UNDEFINED = 0, 1, 2
@@ -407,8 +410,61 @@ class GroupCheck:
         return chains
 
 
+    def capture_flops(self, net, values):
+        """Flops whose data pin the net reaches through the logic with the given values held. A gate
+        with a constant output, or a multiplexer input that a constant select leaves out, stops it."""
+        if not hasattr(self, '_gate_readers'):
+            self._gate_readers = {}
+            for index, (_, ins, _) in enumerate(self.netlist.gates):
+                for pin, source in enumerate(ins):
+                    self._gate_readers.setdefault(source, []).append((index, pin))
+            self._flop_readers = {}
+            for index, (_, _, data, _) in enumerate(self.netlist.flops):
+                self._flop_readers.setdefault(data, []).append(index)
+        flops = set()
+        seen = {net}
+        pending = [net]
+        while pending:
+            current = pending.pop()
+            flops.update(self._flop_readers.get(current, []))
+            for index, pin in self._gate_readers.get(current, []):
+                kind, ins, out = self.netlist.gates[index]
+                if isinstance(values.get(out), int) or out in seen:
+                    continue
+                if kind == '$_MUX_':
+                    select = values.get(ins[2])
+                    if isinstance(select, int) and pin != select:
+                        continue
+                seen.add(out)
+                pending.append(out)
+        return flops
+
+    def check_observation(self, values):
+        """Observation point k drives dom_tp_obs[k] from a net whose capture-mode fan-out holds flops
+        of group k // 8 and of no other group."""
+        self.observation_flops = []
+        if 'dom_tp_obs' not in self.netlist.ports:
+            return
+        for point, net in enumerate(self.netlist.port_nets('dom_tp_obs')):
+            group = point // TP_PER_GROUP
+            if net <= UNDEFINED or isinstance(values.get(net), int):
+                self.violations.append(f'dom_tp_obs[{point}] is a constant')
+                self.observation_flops.append([])
+                continue
+            flops = sorted(self.capture_flops(net, values))
+            self.observation_flops.append(flops)
+            if not flops:
+                self.violations.append(f'dom_tp_obs[{point}] reaches no flop')
+            others = [flop for flop in flops if self.group_of(flop) != group]
+            if others:
+                seen = sorted({self.group_of(flop) for flop in others}, key=str)
+                self.violations.append(f'dom_tp_obs[{point}] reaches group {seen} ({self.flop_name(others[0])} '
+                                       f'and {len(others) - 1} more flops), not only group {group}')
+
+
 def check_netlist(netlist):
-    """The integration rule on a netlist: violations, flops and scan cells per group, and traced chains."""
+    """The integration rules on a netlist: violations, flops and scan cells per group, traced chains
+    and the flops that each observation point reaches."""
     check = GroupCheck(netlist)
     check.counts = check.flop_counts()
     check.scan_counts = check.cell_counts()
@@ -418,9 +474,12 @@ def check_netlist(netlist):
         se = netlist.net(netlist.bit('dom_se'))
         values = netlist.literals({se: 1})
         check.chains = check.trace_chains(values)
+        capture = netlist.literals({se: 0})
     else:
         values = netlist.literals({})
+        capture = values
     check.check_outputs(values)
+    check.check_observation(capture)
     return check
 
 

@@ -1,5 +1,7 @@
-# run from the repository root: yosys -q -s dv/model/synth_cut_scan.ys
+# run from the repository root with the writer after it:
+# yosys -p 'script dv/model/synth_cut_scan.ys; write_verilog -noattr -noexpr build/cut/cut_scan.v'
 read_slang -f dv/cut/cut.f dv/cut/cut_scan.sv --top cut_scan
+synth:
 hierarchy -top cut_scan
 proc
 flatten
@@ -16,4 +18,3 @@ opt -fast -nodffe -nosdff
 abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX
 opt_clean
 stat
-write_verilog -noattr -noexpr build/cut/cut_scan.v

@@ -1,5 +1,6 @@
 import argparse
 import json
+import os
 import re
 import sys
 import time
@@ -16,10 +17,14 @@ import wtn_sim4
 
 ROOT = Path(__file__).resolve().parents[2]
 SESSION_CASE = ROOT / 'dv' / 'tests' / 'cases' / 'keyon_32.json'
+TP_SETS = ROOT / 'dv' / 'cut' / 'cut_tp_sets.json'
 
 OP_AND, OP_NAND, OP_OR, OP_NOR, OP_XOR, OP_XNOR, OP_NOT, OP_BUF, OP_MUX = range(9)
 OPS = {'AND2': OP_AND, 'NAND2': OP_NAND, 'OR2': OP_OR, 'NOR2': OP_NOR, 'XOR2': OP_XOR,
        'XNOR2': OP_XNOR, 'INV1': OP_NOT, 'BUF1': OP_BUF, 'MUX21': OP_MUX}
+
+# tied outputs, such as dom_tp_obs of a netlist without test points
+CONSTANTS = ('__const0__', '__const1__')
 
 # input values of the capture netlist during an LBIST capture
 PORTS_HIGH = ('dom_iso_en', 'dom_mem_bypass', 'dom_hold_en')
@@ -73,7 +78,7 @@ class Graph:
         for node in circuit.topological_order():
             if node.kind in OPS:
                 depth[node] = 1 + max(depth.get(_source(line), 0) for line in node.ins)
-            elif node.kind not in ('__fork__', 'input', 'output', 'DFF'):
+            elif node.kind not in ('__fork__', 'input', 'output', 'DFF') + CONSTANTS:
                 raise ValueError(f'no model for cell {node.name} of kind {node.kind}')
         self.gate_nodes = sorted(depth, key=lambda node: (depth[node], node.name))
         if len({node.name for node in self.gate_nodes}) != len(self.gate_nodes):
@@ -134,16 +139,52 @@ class Graph:
                 readers[self.gate_in[index, pin]].append((index, pin))
         for index in range(flops):
             readers[self.flop_d[index]].append((gates + index, 0))
+        self.output_nets = {}
         for node in outputs:
-            self.port_readers[self.net_of[_source(node.ins[0])]] += 1
-        self.fan_start = np.zeros(nets + 1, dtype=np.int64)
-        self.fan_start[1:] = np.cumsum([len(entry) for entry in readers])
-        flat = [pair for entry in readers for pair in entry]
-        self.fan_reader = np.array([reader for reader, _ in flat], dtype=np.int64)
-        self.fan_pin = np.array([pin for _, pin in flat], dtype=np.int64)
+            source = _source(node.ins[0])
+            if source.kind in CONSTANTS:
+                continue
+            if source not in self.net_of:
+                raise ValueError(f'output {node.name} is driven by {source.name} of kind {source.kind}')
+            self.output_nets[node.name] = self.net_of[source]
+            self.port_readers[self.net_of[source]] += 1
         self.readers = readers
+        self.fan_start, self.fan_reader, self.fan_pin = self._fan_out([])
+
+        # control-point enables and observation-point nets, empty on a netlist without them
+        count = cut_kyupy.TP_COUNT
+        self.tp_en_nets = np.array([self.input_nets[f'dom_tp_en[{k}]'] for k in range(count)
+                                    if f'dom_tp_en[{k}]' in self.input_nets], dtype=np.int64)
+        self.tp_obs_nets = np.array([self.output_nets[f'dom_tp_obs[{k}]'] for k in range(count)
+                                     if f'dom_tp_obs[{k}]' in self.output_nets], dtype=np.int64)
+        if len(self.tp_en_nets) not in (0, count) or len(self.tp_obs_nets) not in (0, count):
+            raise ValueError('the netlist has part of the test-point ports')
+        self._observer_fan = None
 
         self.net_region = self._regions()
+
+    def _fan_out(self, observers):
+        """Reader lists as arrays: gates, then flop data pins as gates+flop, then one pseudo flop
+        per observer net as gates+flops+index."""
+        gates = len(self.gate_nodes)
+        flops = len(self.flop_nodes)
+        extra = [[] for _ in self.readers]
+        for index, net in enumerate(observers):
+            extra[net].append((gates + flops + index, 0))
+        entries = [own + more for own, more in zip(self.readers, extra)]
+        start = np.zeros(len(entries) + 1, dtype=np.int64)
+        start[1:] = np.cumsum([len(entry) for entry in entries])
+        flat = [pair for entry in entries for pair in entry]
+        return (start, np.array([reader for reader, _ in flat], dtype=np.int64),
+                np.array([pin for _, pin in flat], dtype=np.int64))
+
+    def observer_fan_out(self):
+        """Reader arrays with the observation-point nets as observed pseudo flops."""
+        if len(self.tp_obs_nets) == 0:
+            raise ValueError('the netlist has no observation points')
+        if self._observer_fan is None:
+            self._observer_fan = self._fan_out(list(self.tp_obs_nets))
+        return self._observer_fan
 
     def _regions(self):
         # a gate belongs to the region of the first flop that it feeds
@@ -278,11 +319,25 @@ def valid_words(words, patterns):
     return valid
 
 
-def frame_values(graph, cell_words):
-    """Fault-free value of every net with the scan cells at cell_words and the unscanned flops at 0."""
+def enable_words(graph, tp_en, words):
+    """dom_tp_en values [words, TP_COUNT] from one enable word for every pattern word or one per word."""
+    enables = np.broadcast_to(np.asarray(tp_en, dtype=np.int64), (words,))
+    bits = (enables[:, None] >> np.arange(cut_kyupy.TP_COUNT)) & 1
+    if bits.any() and len(graph.tp_en_nets) == 0:
+        raise ValueError('the netlist has no control points')
+    return np.where(bits == 1, ALL_ONES, np.uint64(0)).astype(np.uint64)
+
+
+def frame_values(graph, cell_words, tp_en=0):
+    """Fault-free value of every net with the scan cells at cell_words and the unscanned flops at 0.
+    tp_en holds dom_tp_en, one value or one per word of 64 patterns."""
     values = np.zeros((cell_words.shape[0], len(graph.net_names)), dtype=np.uint64)
     for name in PORTS_HIGH:
         values[:, graph.input_nets[name]] = ALL_ONES
+    if len(graph.tp_en_nets):
+        values[:, graph.tp_en_nets] = enable_words(graph, tp_en, cell_words.shape[0])
+    else:
+        enable_words(graph, tp_en, cell_words.shape[0])
     scan = graph.flop_scan >= 0
     values[:, graph.flop_q[scan]] = cell_words[:, graph.flop_scan[scan]]
     _good_frame(graph.gate_op, graph.gate_in, graph.gate_out, values)
@@ -292,10 +347,10 @@ def frame_values(graph, cell_words):
 class GoodMachine:
     """Launch-on-capture: values of every net in the launch frame and the capture frame, 64 patterns per word."""
 
-    def __init__(self, graph, cell_words, patterns):
+    def __init__(self, graph, cell_words, patterns, tp_en=0):
         self.patterns = patterns
         self.valid = valid_words(cell_words.shape[0], patterns)
-        self.frame1 = frame_values(graph, cell_words)
+        self.frame1 = frame_values(graph, cell_words, tp_en)
 
         # every group pulses twice, so every flop, the unscanned ones too, takes its data pin
         self.frame2 = self.frame1.copy()
@@ -326,17 +381,24 @@ def slice_starts(streams, config):
     return np.array(heads, dtype=np.uint8)
 
 
+class Frames:
+    """Launch and capture frames of some words of a machine."""
+
+    def __init__(self, frame1, frame2, valid):
+        self.frame1, self.frame2, self.valid = frame1, frame2, valid
+
+
 class ShiftLaunchMachine:
     """Launch-on-shift: values of every net under V1, the scan state before the last shift edge of a
     load window, and under V2, the loaded pattern after it, 64 patterns per word."""
 
     CHUNK = 1024
 
-    def __init__(self, graph, loaded, starts, pats, group_mask):
+    def __init__(self, graph, loaded, starts, pats, group_mask, tp_en=0):
         patterns = loaded.shape[0]
         self.patterns = patterns
         self.group_mask = group_mask
-        self.frame2 = frame_values(graph, pack_patterns(loaded))
+        self.frame2 = frame_values(graph, pack_patterns(loaded), tp_en)
         self.valid = valid_words(self.frame2.shape[0], patterns)
 
         # cell 0 of a response leaves its chain at the launch of the next pattern
@@ -348,7 +410,7 @@ class ShiftLaunchMachine:
             raise ValueError('an unknown value leaves a chain at a launch')
         words = [pack_patterns(launch_states(loaded[start:start + self.CHUNK], tails[start:start + self.CHUNK]))
                  for start in range(0, patterns, self.CHUNK)]
-        self.frame1 = frame_values(graph, np.concatenate(words))
+        self.frame1 = frame_values(graph, np.concatenate(words), tp_en)
 
     def captured(self, graph, loaded, cells=None, patterns=None):
         """Scan cell values one edge after the launch as [patterns, cells]. Masked groups take no
@@ -481,9 +543,12 @@ def _frame(epoch, good, net, reader, pin, site_value, carry_flop, carry_diff, ca
 def _simulate(model, fault_net, fault_reader, fault_pin, fault_value, words, valid,
               gate_op, gate_in, gate_out, gate_level, bucket_width, fan_start, fan_reader, fan_pin,
               flop_q, flop_observed, frame1, frame2, first):
+    # flop_observed also covers the pseudo flops of observation points, which carry nothing
+    # into the capture frame
     nets = frame1.shape[1]
     gates = gate_op.shape[0]
-    flops = flop_q.shape[0]
+    real_flops = flop_q.shape[0]
+    flops = flop_observed.shape[0]
     levels = gate_level.max() + 1
     net_mark = np.zeros(nets, dtype=np.int64)
     net_val = np.zeros(nets, dtype=np.uint64)
@@ -512,6 +577,14 @@ def _simulate(model, fault_net, fault_reader, fault_pin, fault_value, words, val
                                  gate_op, gate_in, gate_out, gate_level, fan_start, fan_reader, fan_pin,
                                  flop_q, net_mark, net_val, gate_mark, bucket, bucket_size,
                                  launch_flop, launch_diff)
+                if flops > real_flops:
+                    kept = 0
+                    for index in range(carries):
+                        if launch_flop[index] < real_flops:
+                            launch_flop[kept] = launch_flop[index]
+                            launch_diff[kept] = launch_diff[index]
+                            kept += 1
+                    carries = kept
                 if carries == 0 and stuck == capture[net]:
                     continue
             else:
@@ -535,15 +608,20 @@ def _simulate(model, fault_net, fault_reader, fault_pin, fault_value, words, val
                 break
 
 
-def simulate(graph, machine, model, sites, values, words=None, observed=None):
-    """First detecting pattern of every fault, -1 where undetected."""
+def simulate(graph, machine, model, sites, values, words=None, observed=None, points=False):
+    """First detecting pattern of every fault, -1 where undetected. With points the observation
+    points are observed too, in the capture frame."""
     words = machine.frame1.shape[0] if words is None else words
     observed = graph.flop_observed if observed is None else observed
+    fan_start, fan_reader, fan_pin = graph.fan_start, graph.fan_reader, graph.fan_pin
+    if points:
+        fan_start, fan_reader, fan_pin = graph.observer_fan_out()
+        observed = np.concatenate([observed, np.ones(len(graph.tp_obs_nets), dtype=observed.dtype)])
     first = np.zeros(len(sites), dtype=np.int64)
     width = int(np.bincount(graph.gate_level).max())
     _simulate(model, sites[:, 0].copy(), sites[:, 1].copy(), sites[:, 2].copy(), values, words, machine.valid,
               graph.gate_op, graph.gate_in, graph.gate_out, graph.gate_level, width,
-              graph.fan_start, graph.fan_reader, graph.fan_pin, graph.flop_q, observed,
+              fan_start, fan_reader, fan_pin, graph.flop_q, observed,
               machine.frame1, machine.frame2, first)
     return first
 
@@ -585,6 +663,40 @@ def _compare_capture(mine, batch, two_valued, four_valued, pulses, group_mask):
     x_cells = int(unknown[:, ~masked].sum())
     mismatches += int(((unknown_capture != mine) & ~unknown)[:, ~masked].sum())
     return mismatches, x_cells
+
+
+def load_sets(path, slices):
+    """Control-point enables of each slice from the testability analysis. The observation masks
+    must be clear, because the simulation observes every point in every pattern."""
+    sets = json.loads(Path(path).read_text())
+    enables = [int(value) for value in sets['tp_en']]
+    if len(enables) < slices or len(sets['obs_mask']) < slices:
+        raise ValueError(f'{path} has sets for {len(enables)} slices, the session has {slices}')
+    if any(int(value) for value in sets['obs_mask'][:slices]):
+        raise ValueError(f'{path} masks observation points, which the simulation does not model')
+    return enables[:slices]
+
+
+def check_points_machine(graph, machine, batch, enable, cut, pulses):
+    """Compares a fault-free machine with test points with CutSim on one batch of patterns with
+    one enable set: captured scan cells and the observation ports. Returns mismatching bits."""
+    patterns = batch.shape[0]
+    if pulses == (2, 2, 2, 2):
+        mine = machine.captured(graph)
+    else:
+        mine = machine.captured(graph, batch, patterns=patterns)
+    theirs, obs = cut.capture(batch, pulses, 0, probe=0, tp_en=enable, observe=True)
+    words = -(-patterns // WORD)
+    mine_obs = unpack_words(machine.frame2[:words, graph.tp_obs_nets], patterns)
+    return int((theirs.reshape(patterns, -1) != mine.reshape(patterns, -1)).sum() + (obs != mine_obs).sum())
+
+
+def check_points_unknown(batch, enable, four_valued, pulses):
+    """X on the observation ports, and on the cells of unmasked chains, with the probe inputs and
+    the unscanned flops unknown."""
+    state, obs = four_valued.capture(batch, pulses, 0, probe=None, tp_en=enable, observe=True)
+    masked = np.isin(np.arange(cut_kyupy.CHAINS), cut_kyupy.X_CHAINS)
+    return int((obs == cut_kyupy.X).sum()), int((state == cut_kyupy.X)[:, ~masked].sum())
 
 
 def check_shift_launch(graph, machine, loaded, two_valued, four_valued, patterns=cut_kyupy.BATCH):
@@ -668,15 +780,26 @@ class KyupyInjection:
         for name in PORTS_HIGH:
             self.sim.s[0, self.cut.port_s_locs[name], 0, :] = 255
         self.other = np.zeros((len(self.cut.other_s_locs), self.nbytes), dtype=np.uint8)
+        self.obs_locs = (self.cut._port_locs('dom_tp_obs', cut_kyupy.TP_COUNT) if self.cut.has_test_points
+                         else np.zeros(0, dtype=np.int64))
 
     def _pack(self, states):
         if states.shape[0] != self.patterns:
             raise ValueError(f'{states.shape[0]} patterns for a simulator of {self.patterns}')
         return np.packbits(states.reshape(self.patterns, -1).T, axis=-1, bitorder='little')
 
-    def load(self, states, first=None, observed=None):
+    def load(self, states, first=None, observed=None, tp_en=0, points=False):
         """Fault-free frames: launch-on-capture from the loaded states, or launch-on-shift from the
-        states before the launch (first) to the loaded states."""
+        states before the launch (first) to the loaded states. tp_en holds dom_tp_en, one value or
+        one per pattern, and with points the observation ports count in the capture frame."""
+        if self.cut.has_test_points:
+            enables = np.broadcast_to(np.asarray(tp_en, dtype=np.int64), (self.patterns,))
+            bits = ((enables[None, :] >> np.arange(cut_kyupy.TP_COUNT)[:, None]) & 1).astype(np.uint8)
+            self.sim.s[0, self.cut._port_locs('dom_tp_en', cut_kyupy.TP_COUNT), 0, :] = np.packbits(
+                bits, axis=-1, bitorder='little')
+        elif np.any(np.asarray(tp_en) != 0) or points:
+            raise ValueError('the netlist has no test points')
+        self.points = points
         self.cells = self._pack(states)
         observed = self.graph.flop_observed if observed is None else observed
         self.observed = np.zeros(cut_kyupy.SCAN_CELLS, dtype=bool)
@@ -686,19 +809,21 @@ class KyupyInjection:
             self._frame(self._pack(first), self.other)
             self.launched = (self.cells, self.other)
         else:
-            self.launched = self._frame(self.cells, self.other)
+            self.launched = self._frame(self.cells, self.other)[:2]
         self.launch_c = self.sim.c.copy()
-        self.good = self._frame(*self.launched)[0]
+        self.good, _, self.good_obs = self._frame(*self.launched)
         self.capture_c = self.sim.c.copy()
 
     def _frame(self, cells, other, **fault):
+        """Captured scan cells and unscanned flops, and the observation ports before the pulse."""
         sim = self.sim
         sim.s[0, self.cut.cell_s_locs, 0] = cells
         sim.s[0, self.cut.other_s_locs, 0] = other
         sim.s_to_c()
         sim.c_prop(**fault)
         sim.c_to_s()
-        return sim.s[1, self.cut.cell_s_locs, 0].copy(), sim.s[1, self.cut.other_s_locs, 0].copy()
+        return (sim.s[1, self.cut.cell_s_locs, 0].copy(), sim.s[1, self.cut.other_s_locs, 0].copy(),
+                sim.s[1, self.obs_locs, 0].copy())
 
     def first_detection(self, model, site, value):
         line = self.graph.site_line(*site)
@@ -707,18 +832,22 @@ class KyupyInjection:
                 raise ValueError('no stuck-at model under launch-on-shift')
             fault = dict(fault_line=line, fault_mask=np.full(self.nbytes, 255, dtype=np.uint8),
                          fault_model=int(value))
-            bad = self._frame(*self._frame(self.cells, self.other, **fault), **fault)[0]
+            bad, _, bad_obs = self._frame(*self._frame(self.cells, self.other, **fault)[:2], **fault)
         else:
             location = self.sim.c_locs[line]
             stuck = np.uint8(255 if value else 0)
             active = ~(self.launch_c[location, 0] ^ stuck) & (self.capture_c[location, 0] ^ stuck)
-            bad = self._frame(*self.launched, fault_line=line, fault_mask=active, fault_model=2)[0]
-        diff = np.unpackbits((self.good ^ bad)[self.observed], axis=-1, bitorder='little')
+            bad, _, bad_obs = self._frame(*self.launched, fault_line=line, fault_mask=active, fault_model=2)
+        differences = (self.good ^ bad)[self.observed]
+        if self.points:
+            differences = np.concatenate([differences, self.good_obs ^ bad_obs])
+        diff = np.unpackbits(differences, axis=-1, bitorder='little')
         hits = np.nonzero(diff[:, :self.patterns].any(axis=0))[0]
         return int(hits[0]) if len(hits) else -1
 
 
-def check_injection(graph, machine, reference, models, sites, values, count, rng, words=None, observed=None):
+def check_injection(graph, machine, reference, models, sites, values, count, rng, words=None, observed=None,
+                    points=False):
     """Runs a fault sample through kyupy and through this simulator on one batch. Half of the
     sample is drawn from the faults that this simulator leaves undetected in the batch."""
     # flop outputs without readers have no line in kyupy and cannot be detected
@@ -727,7 +856,7 @@ def check_injection(graph, machine, reference, models, sites, values, count, rng
     detected = 0
     checked = 0
     for model in models:
-        everything = simulate(graph, machine, model, sites, values, words, observed)
+        everything = simulate(graph, machine, model, sites, values, words, observed, points)
         missed = np.nonzero((everything < 0) & has_line)[0]
         pick = np.concatenate([rng.choice(np.nonzero(has_line)[0], size=count - count // 2, replace=False),
                                rng.choice(missed, size=min(count // 2, len(missed)), replace=False)])
@@ -805,7 +934,8 @@ def main():
                         help='mask the whole X chains, as a session does, or only their uncontrolled cells')
     parser.add_argument('--check-faults', type=int, default=100, help='kyupy injection sample per model')
     parser.add_argument('--seed', type=int, default=1)
-    parser.add_argument('--report', default='build/faultcov/faultcov.json')
+    parser.add_argument('--report', default=str(Path(os.environ.get('BUILD', 'build')) / 'faultcov' / 'faultcov.json'))
+    parser.add_argument('--sets', default=str(TP_SETS), help='control-point enable set of each slice')
     args = parser.parse_args()
     start = time.time()
     passed = 0
@@ -866,6 +996,7 @@ def main():
     report = {'patterns': patterns, 'faults': int(len(sites)), 'sample': args.sample, 'seeds': seeds,
               'unobserved': args.unobserved,
               'models': {}}
+    print('without test points: dom_tp_en held at 0, dom_tp_obs not observed')
     for model in (STUCK_AT, TRANSITION):
         began = time.time()
         first = simulate(graph, machine, model, sites, values)
@@ -932,6 +1063,94 @@ def main():
     report['models'][LOS_NAME]['assumptions'] = assumptions
     print(f'  {LOS_NAME} coverage {report["models"][LOS_NAME]["coverage"]:.2f}% at {patterns} patterns, '
           f'no target in the specification')
+    del los
+
+    # the same session with test points: slice i runs enable set i of the testability analysis, and
+    # a fault counts as detected at an observation point when the point's value differs in the frame
+    # before its group's last capture pulse, compaction left out
+    print(f'with test points: slice i runs control-point set i of {Path(args.sets).name}, every observation '
+          f'point observed before its group\'s last capture pulse')
+    report['test_points'] = {'sets': Path(args.sets).name, 'models': {}}
+    slices = patterns // config.pats
+    ready = len(graph.tp_en_nets) == cut_kyupy.TP_COUNT and len(graph.tp_obs_nets) == cut_kyupy.TP_COUNT
+    check(ready, f'the netlist has {len(graph.tp_en_nets)} control-point enables and {len(graph.tp_obs_nets)} '
+          f'observation points, the specification {cut_kyupy.TP_COUNT} of each')
+    if ready:
+        enables = load_sets(args.sets, slices)
+        report['test_points']['tp_en'] = enables
+        on = next((index for index, enable in enumerate(enables) if enable), 0)
+        print(f'  enable sets: {", ".join(f"{enable:#010x}" for enable in enables[:8])}, ... '
+              f'({sum(bin(enable).count("1") for enable in enables)} point-slices enabled)')
+        word_enables = np.repeat(np.array(enables, dtype=np.int64), config.pats // WORD)
+        batch = np.ascontiguousarray(states[on * config.pats:on * config.pats + cut_kyupy.BATCH])
+        batch_machine = GoodMachine(graph, pack_patterns(batch), cut_kyupy.BATCH, enables[on])
+        mismatches = check_points_machine(graph, batch_machine, batch, enables[on], two_valued, (2, 2, 2, 2))
+        check(mismatches == 0, f'fault-free capture and observation points of {cut_kyupy.BATCH} patterns of slice '
+              f'{on} (enables {enables[on]:#010x}) equal CutSim ({mismatches} bits differ)')
+        x_points, x_cells = check_points_unknown(batch, enables[on], four_valued, (2, 2, 2, 2))
+        check(x_points == 0 and x_cells == 0, f'no X on the observation points or in unmasked chains with probes '
+              f'and unscanned flops unknown ({x_points} point values, {x_cells} cells)')
+        if args.check_faults:
+            reference.load(batch, tp_en=enables[on], points=True)
+            disagreements, detected, checked = check_injection(
+                graph, batch_machine, reference, (STUCK_AT, TRANSITION), sites, values, args.check_faults,
+                np.random.default_rng([args.seed, 2]), points=True)
+            for entry in disagreements[:10]:
+                print('  disagreement:', entry)
+            check(not disagreements, f'first detecting pattern of {checked} sampled faults with test points equals '
+                  f'kyupy line injection over {cut_kyupy.BATCH} patterns of slice {on} ({detected} detected, '
+                  f'{len(disagreements)} differ)')
+        del batch_machine
+
+        machine = GoodMachine(graph, pack_patterns(states), patterns, word_enables)
+        for model in (STUCK_AT, TRANSITION):
+            began = time.time()
+            first = simulate(graph, machine, model, sites, values, points=True)
+            name = MODEL_NAMES[model]
+            entry, bound = summarize(graph, f'{name} with test points', first, sites, values, patterns,
+                                     time.time() - began, args.sample)
+            report['test_points']['models'][name] = entry
+            figure = entry['coverage']
+            check(bound >= TARGETS[model] and patterns >= TARGET_PATTERNS,
+                  f'{name} coverage with test points {figure:.2f}% at {patterns} patterns, specification '
+                  f'{TARGETS[model]:.0f}% at {TARGET_PATTERNS}')
+        del machine
+
+        los = ShiftLaunchMachine(graph, states, slice_starts(streams, config), config.pats, mask, word_enables)
+        lane = slice(on * config.pats, on * config.pats + cut_kyupy.BATCH)
+        mine_obs = unpack_words(los.frame2[on * config.pats // WORD:(on * config.pats + cut_kyupy.BATCH) // WORD,
+                                           graph.tp_obs_nets], cut_kyupy.BATCH)
+        _, obs = two_valued.capture(np.ascontiguousarray(states[lane]), (1,) * cut_kyupy.GROUPS, mask, probe=0,
+                                    tp_en=enables[on], observe=True)
+        mismatches = int((obs != mine_obs).sum())
+        check(mismatches == 0, f'launch-on-shift observation points of {cut_kyupy.BATCH} patterns of slice {on} '
+              f'equal CutSim with one pulse on the unmasked groups ({mismatches} bits differ)')
+        if args.check_faults:
+            first_cells = unpack_words(los.frame1[on * config.pats // WORD:(on * config.pats + cut_kyupy.BATCH) // WORD,
+                                                  graph.flop_q[graph.cell_flop]], cut_kyupy.BATCH)
+            reference.load(np.ascontiguousarray(states[lane]),
+                           first_cells.reshape(cut_kyupy.BATCH, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH),
+                           observed, tp_en=enables[on], points=True)
+            words = slice(on * config.pats // WORD, (on * config.pats + cut_kyupy.BATCH) // WORD)
+            disagreements, detected, checked = check_injection(
+                graph, Frames(los.frame1[words], los.frame2[words], los.valid[words]), reference, (TRANSITION,), sites, values, args.check_faults,
+                np.random.default_rng([args.seed, 3]), cut_kyupy.BATCH // WORD, observed, points=True)
+            for entry in disagreements[:10]:
+                print('  disagreement:', entry)
+            check(not disagreements, f'first detecting pattern of {checked} sampled launch-on-shift faults with test '
+                  f'points equals kyupy line injection over {cut_kyupy.BATCH} patterns of slice {on} '
+                  f'({detected} detected, {len(disagreements)} differ)')
+        began = time.time()
+        first = simulate(graph, los, TRANSITION, sites, values, observed=observed, points=True)
+        entry, _ = summarize(graph, f'{LOS_NAME} with test points', first, sites, values, patterns,
+                             time.time() - began, args.sample)
+        report['test_points']['models'][LOS_NAME] = entry
+        print(f'  {LOS_NAME} coverage with test points {entry["coverage"]:.2f}% at {patterns} patterns, '
+              f'no target in the specification')
+        for name, entry in report['test_points']['models'].items():
+            before = report['models'][name]['coverage']
+            print(f'{name}: {before:.2f}% without, {entry["coverage"]:.2f}% with test points '
+                  f'({entry["coverage"] - before:+.2f} points)')
 
     Path(args.report).parent.mkdir(parents=True, exist_ok=True)
     Path(args.report).write_text(json.dumps(report, indent=1))

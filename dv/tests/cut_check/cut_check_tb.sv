@@ -1,7 +1,7 @@
 module cut_check_tb;
   import cut_pkg::*;
 
-  localparam int unsigned CONFIG_WIDTH = 64;
+  localparam int unsigned CONFIG_WIDTH = 96;
 
   logic clk;
   logic [GROUPS-1:0] clock_enable;
@@ -12,6 +12,9 @@ module cut_check_tb;
   logic [CHAINS-1:0] dom_so;
   logic dom_iso_en;
   logic dom_mem_bypass;
+  logic [TP_COUNT-1:0] dom_tp_en;
+  logic [TP_COUNT-1:0] dom_tp_obs;
+  logic [TP_COUNT-1:0] observed;
   logic [FN_IN_WIDTH-1:0] fn_in;
   logic [FN_OUT_WIDTH-1:0] fn_out;
   logic [WEIGHT_WIDTH-1:0] x_mem_data;
@@ -21,6 +24,7 @@ module cut_check_tb;
   logic [CHAINS-1:0] load_data[int unsigned];
   logic [CONFIG_WIDTH-1:0] configs[int unsigned];
   int unload_file;
+  int obs_file;
   longint unsigned cycles;
 
   cut_top u_cut (
@@ -33,6 +37,8 @@ module cut_check_tb;
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (1'b1),
       .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     (dom_tp_en),
+      .dom_tp_obs    (dom_tp_obs),
       .fn_in         (fn_in),
       .fn_out        (fn_out),
       .x_mem_data    (x_mem_data),
@@ -46,8 +52,15 @@ module cut_check_tb;
 
   always @(posedge clk) cycles <= cycles + 1;
 
+  // each group's observation points are taken before each of its pulses, so the last one remains
   task automatic run_cycles(input logic [GROUPS-1:0] enable);
     clock_enable = enable;
+    #1;
+    if (dom_se == 1'b0) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (enable[group]) observed[group*TP_PER_GROUP+:TP_PER_GROUP] = dom_tp_obs[group*TP_PER_GROUP+:TP_PER_GROUP];
+      end
+    end
     @(posedge clk);
     @(negedge clk);
   endtask
@@ -71,6 +84,7 @@ module cut_check_tb;
     mask = settings[15:12];
     stagger = settings[16];
     dom_se = 1'b0;
+    observed = '0;
     run_cycles('0);
     if (stagger) begin
       for (int group = 0; group < GROUPS; group++) begin
@@ -92,20 +106,25 @@ module cut_check_tb;
       end
     end
     run_cycles('0);
+    $fdisplay(obs_file, "%h", observed);
   endtask
 
   initial begin
     string stimulus_path;
     string config_path;
     string unload_path;
+    string obs_path;
     if (!$value$plusargs("patterns=%d", patterns)) $fatal(1, "missing +patterns");
     if (!$value$plusargs("stimulus=%s", stimulus_path)) $fatal(1, "missing +stimulus");
     if (!$value$plusargs("config=%s", config_path)) $fatal(1, "missing +config");
     if (!$value$plusargs("unload=%s", unload_path)) $fatal(1, "missing +unload");
+    if (!$value$plusargs("obs=%s", obs_path)) $fatal(1, "missing +obs");
     $readmemh(stimulus_path, load_data);
     $readmemh(config_path, configs);
     unload_file = $fopen(unload_path, "w");
     if (unload_file == 0) $fatal(1, "cannot open %s", unload_path);
+    obs_file = $fopen(obs_path, "w");
+    if (obs_file == 0) $fatal(1, "cannot open %s", obs_path);
 
     cycles = 0;
     clock_enable = '1;
@@ -113,6 +132,8 @@ module cut_check_tb;
     dom_si = '0;
     dom_iso_en = 1'b1;
     dom_mem_bypass = 1'b1;
+    dom_tp_en = '0;
+    observed = '0;
     fn_in = '0;
     x_mem_data = '0;
     x_probe = '0;
@@ -129,10 +150,12 @@ module cut_check_tb;
         fn_in = configs[pattern][19+:FN_IN_WIDTH];
         x_mem_data = configs[pattern][39+:WEIGHT_WIDTH];
         x_probe = configs[pattern][43+:PROBE_WIDTH];
+        dom_tp_en = configs[pattern][64+:TP_COUNT];
         capture(configs[pattern]);
       end
     end
     $fclose(unload_file);
+    $fclose(obs_file);
     $display("cut_check_tb: %0d patterns, %0d cycles", patterns, cycles);
     $finish;
   end

@@ -4,7 +4,8 @@
 set -e
 cd "$(dirname "$0")/../../.."
 
-netlist=build/cut/cut_capture.v
+build=${CUT_BUILD:-build/cut}
+netlist=$build/cut_capture.v
 sources="dv/model/synth_cut.ys dv/cut/cut_capture.sv $(cat dv/cut/cut.f)"
 stale=1
 if [ -f "$netlist" ]; then
@@ -16,8 +17,8 @@ if [ -f "$netlist" ]; then
   done
 fi
 if [ "$stale" = 1 ]; then
-  mkdir -p build/cut
-  yosys -q -l build/cut/synth.log -s dv/model/synth_cut.ys
+  mkdir -p "$build"
+  yosys -q -l "$build/synth.log" -p "script dv/model/synth_cut.ys; write_verilog -noattr -noexpr $netlist"
 fi
 
 exec python3 dv/model/wtn_faultsim.py "$@"
