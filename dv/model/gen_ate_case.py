@@ -11,7 +11,9 @@
 #   ate_model.txt   "<key> <index> <hex value>" notes for debugging: k_min, period, the mask word of
 #                   every period, and the care bits and redraws of every pattern's cube
 #
-# A case with "shift": {"phase": N} adds CFG_SHIFT to ate_cfg.txt. A case with "refused": true must be
+# A case with "shift": {"phase": N} adds CFG_SHIFT to ate_cfg.txt, and one with "tp": {"enable": true,
+# "ate_tp": N} adds CFG_TP and ATE_TP. With TP_ENABLE set the captures run with dom_tp_en = ATE_TP,
+# and no observation point is observed. A case with "refused": true must be
 # refused at the start request (PHASE other than 0, LAUNCH, a PULSES field or K below K_MIN). It has
 # no stream, and its ate_model.txt holds "refused 0 1", k_min and "comp_status 0 <value>", the
 # REFUSED, K_SMALL and K_MIN fields after the request.
@@ -52,6 +54,8 @@ def load_case(path):
         capture=capture,
         static_mask=static,
         phase=gen_case.shift_phase(case),
+        tp_enable=gen_case.tp_enabled(case),
+        ate_tp=gen_case.tp_number(case.get('tp', {}).get('ate_tp', 0), 'ate_tp'),
     )
     return case, config
 
@@ -100,6 +104,9 @@ def config_lines(case, config):
     cfg.append(f'PATTERNS {config.patterns:x}')
     if 'shift' in case:
         cfg.append(f'CFG_SHIFT {config.phase:08x}')
+    if 'tp' in case:
+        cfg.append(f'CFG_TP {int(config.tp_enable):08x}')
+        cfg.append(f'ATE_TP {config.ate_tp:08x}')
     return cfg
 
 

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
-# usage: python3 dv/model/gen_random_case.py [--ate | --los | --phase] --out <folder> <seed> ...
+# usage: python3 dv/model/gen_random_case.py [--ate | --los | --phase | --tp] --out <folder> <seed> ...
 #
 # Draws one constrained-random session from each seed and writes its case folder
 # <folder>/random_lbist_<seed> (random_ate_<seed> with --ate, random_los_<seed> with --los,
-# random_phase_<seed> with --phase).
+# random_phase_<seed> with --phase, random_tp_<seed> with --tp).
 #
 # LBIST: case.json, then otp.hex, expect.txt and model.txt of gen_case.py for it, and random.txt,
 # one "<key> <index> <hex value>" per line:
@@ -34,6 +34,12 @@
 #   refuse 0 <0|1>                       1 tries the command first with LAUNCH set and STAGGER clear,
 #                                        refused for PHASE alone; refuse_capture, refuse_err and
 #                                        refuse_irq as for LOS
+#
+# TP: LBIST seeds with CFG_TP.TP_ENABLE set and random tp_en and obs_mask in every seed record
+# ("tp" in case.json, reg 05c and the tp rows of gen_case.py), in turn LOC, LOS and LOC with a
+# CFG_SHIFT.PHASE from 1 to 15. random.txt as for LBIST, and
+#   variant 0 <TP_VARIANTS index>        aim 0 <1 + TP_AIMS index, or 0>
+#   diag_obs <a> <value>                 DIAG_OBS after the diagnostic session, beside diag_word
 #
 # ATE: case.json, the files of gen_ate_case.py and random_ate.txt, "<key> 0 <hex value>":
 #   tst_half (clk_tst half period in ps), stop (stream line at which clk_tst is parked),
@@ -104,6 +110,28 @@ PHASE_MAX = 15
 # every fourth PHASE seed first tries its command with LAUNCH set as well
 PHASE_REFUSE_EVERY = 4
 
+# Test-point seeds draw from a stream of their own. The disturbances that can meet a slice load or
+# an observation sample come first.
+TP_KINDS = ('abort', 'reset', 'defect', 'diag_abort', 'wake_abort', 'otp_retry', 'diag_otp', 'pready_hold',
+            'locked', 'none', 'early_abort', 'diag_wake', 'diag_reset', 'exit_timeout', 'wake_seen', 'deny',
+            'otp_fatal')
+TP_STREAM = 0x7E57
+TP_VARIANTS = ('loc', 'los', 'phase')
+
+# An edge disturbance of a TP seed puts its x0 (or its edge) at offset d from a slice load edge of
+# a drawn slice ('load', where dom_tp_en takes the slice's enables) or from the last capture pulse
+# of a drawn window ('sample', where the observation register is taken). The aim goes round as in
+# the LOS seeds, and None draws the edge as the LBIST seeds do.
+TP_AIMS = (('load', 0), ('sample', 0), ('load', -1), ('sample', 1), ('load', 1), ('sample', -1), ('load', 2),
+           None)
+
+# one bit in this many set in a drawn tp_en, and one point in this many masked in a drawn obs_mask
+TP_EN_DENSITY = 4
+OBS_MASK_DENSITY = 5
+
+# an observation point that the model finds X on is masked and the seed drawn again up to this often
+TP_X_DRAWS = 4
+
 ATE_KINDS = ('clock_stop', 'abort', 'stop', 'wake_abort', 'tst_reset', 'jtag_reset', 'sys_reset')
 ATE_PHASES = ('start_wait', 'mask', 'warmup', 'shift', 'capture')
 ATE_CLOCKS = ('running', 'parked', 'stopping')
@@ -151,6 +179,11 @@ TST_HALF_MAX = 20833
 
 LOCKED_ADDRESSES = (0x004, 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x080, 0x084, 0x088, 0x08C, 0x090)
 PHASE_LOCKED_ADDRESSES = LOCKED_ADDRESSES + (0x058,)
+TP_LOCKED_ADDRESSES = PHASE_LOCKED_ADDRESSES + (0x05C, 0x094)
+
+# words of a slice's record set read before its slice load, where an OTP disturbance is placed
+RECORD_WORDS = wm.PREFETCH_WORDS
+RECORD_WORDS_TP = wm.PREFETCH_WORDS_TP
 
 # a seed whose defect the model does not see in the first session is drawn again
 DIAG_DRAWS = 6
@@ -160,7 +193,7 @@ def pick(rng, values):
     return values[int(rng.integers(0, len(values)))]
 
 
-def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS, launch=False):
+def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS, launch=False, tp=False):
     while True:
         command = pick(rng, ('RUN', 'RUN', 'RUN_SLICE'))
         mode = pick(rng, ('SLICE', 'KEYON'))
@@ -205,6 +238,8 @@ def draw_config(rng, want_diag=False, short_patterns=SHORT_CHAIN_PATTERNS, launc
             case['slices'] = slices
         if launch:
             case['capture']['launch'] = True
+        if tp:
+            case['tp'] = {'enable': True}
         config = config_of(case)
         op = gen_case.COMMANDS[command]
         if wm.config_errors(config, op):
@@ -223,7 +258,7 @@ def config_of(case):
         reset_hold=case['qch']['reset_hold'], wake_abort=case['qch']['wake_abort'], qtimeout=case['qtimeout'],
         otp_base=case['otp']['base'], otp_retries=case['otp']['retries'],
         pready_timeout=case['otp']['pready_timeout'], diag_enable=case['diag'],
-        phase=case.get('shift', {}).get('phase', 0))
+        phase=case.get('shift', {}).get('phase', 0), tp_enable=gen_case.tp_enabled(case))
 
 
 def draw_masks(rng, case, order):
@@ -248,7 +283,7 @@ def interval_end(config, interval):
     return wm.K_ENTER + (wm.INTERVAL_PATS * interval + wm.INTERVAL_PATS) * span + config.chain_len
 
 
-def draw_disturbance(rng, kind, case, config, op, order, locked=LOCKED_ADDRESSES):
+def draw_disturbance(rng, kind, case, config, op, order, locked=LOCKED_ADDRESSES, record_words=RECORD_WORDS):
     keyon = config.mode == wm.MODE_KEYON and op == wm.OP_RUN
     natural = wm.K_ENTER + len(order) * wm.slice_length(config)
     end = natural + wm.K_EXIT_FIXED + config.reset_hold
@@ -273,7 +308,7 @@ def draw_disturbance(rng, kind, case, config, op, order, locked=LOCKED_ADDRESSES
         position = int(rng.integers(0, len(order)))
         index = order[position]
         if kind == 'otp_retry':
-            plan['inject_word'] = (config.otp_base >> 2) + index * wm.OTP_SET_WORDS + int(rng.integers(0, 11))
+            plan['inject_word'] = (config.otp_base >> 2) + index * wm.OTP_SET_WORDS + int(rng.integers(0, record_words))
             plan['inject_kind'] = int(rng.integers(0, 2))
             plan['inject_count'] = int(rng.integers(1, config.otp_retries + 1)) if config.otp_retries else 0
         else:
@@ -286,7 +321,7 @@ def draw_disturbance(rng, kind, case, config, op, order, locked=LOCKED_ADDRESSES
     elif kind == 'pready_hold':
         plan['position'] = int(rng.integers(0, len(order)))
         plan['hold_word'] = ((config.otp_base >> 2) + order[plan['position']] * wm.OTP_SET_WORDS
-                             + int(rng.integers(0, 11)))
+                             + int(rng.integers(0, record_words)))
     elif kind == 'exit_timeout':
         case['qtimeout'] = int(rng.integers(64, 400))
         plan['exit_release'] = case['qtimeout'] + EXIT_LATE + int(rng.integers(4, 60))
@@ -363,6 +398,71 @@ def aim_phase_disturbance(rng, plan, config, order, target):
     at = aim_at_transition(rng, config, len(order), target, AIM_LEAD[kind])
     plan['at'] = max(at, 8 if kind == 'locked' else 3)
     plan['aim'] = PHASE_AIMS.index(target) + 1
+
+
+def tp_aim(seed):
+    """Slice load or observation sample of an aimed disturbance of a TP seed, or None."""
+    turn, place = divmod(seed - 1, len(TP_KINDS))
+    return TP_AIMS[(turn + place) % len(TP_AIMS)]
+
+
+def sample_edges(config, position):
+    """Edge of the last capture pulse of every window of the slice at position k, where the block
+    takes the observation register."""
+    load = wm.K_ENTER + position * wm.slice_length(config)
+    span = config.chain_len + config.capture.window()
+    last = wm.LOS_TRAIN if config.capture.launch else wm.SE_SETTLE + config.capture.train_length()
+    return [load + window * span + config.chain_len + last for window in range(config.pats)]
+
+
+def tp_edges(config, position, target):
+    anchor, offset = target
+    if anchor == 'load':
+        return [wm.K_ENTER + position * wm.slice_length(config) + offset]
+    if anchor == 'sample':
+        return [edge + offset for edge in sample_edges(config, position)]
+    raise ValueError(f'aim {target}')
+
+
+def aim_tp_disturbance(rng, plan, config, order, target):
+    kind = plan['kind']
+    if target is None or kind not in AIM_LEAD or kind in DIAG_KINDS:
+        return
+    position = int(rng.integers(0, len(order)))
+    at = pick(rng, tp_edges(config, position, target)) - AIM_LEAD[kind]
+    plan['at'] = max(at, 8 if kind == 'locked' else 3)
+    plan['aim'] = TP_AIMS.index(target) + 1
+
+
+def draw_tp_words(rng, case, order):
+    """Random tp_en and obs_mask of every slice that runs."""
+    tp_en = {}
+    obs_mask = {}
+    for index in order:
+        tp_en[str(index)] = f'{sparse_word(rng, TP_EN_DENSITY):#010x}'
+        obs_mask[str(index)] = f'{sparse_word(rng, OBS_MASK_DENSITY):#010x}'
+    case['tp'] = {'enable': True, 'tp_en': tp_en, 'obs_mask': obs_mask}
+
+
+def sparse_word(rng, density):
+    bits = rng.integers(0, density, wm.TEST_POINTS) == 0
+    return sum(1 << bit for bit in range(wm.TEST_POINTS) if bits[bit])
+
+
+def mask_points(case, points):
+    for index, value in case['tp']['obs_mask'].items():
+        case['tp']['obs_mask'][index] = f'{int(value, 0) | sum(1 << point for point in points):#010x}'
+
+
+def generate_masked(case, outdir):
+    """gen_case for a TP seed, masking the observation points that the model finds X on."""
+    for _ in range(TP_X_DRAWS):
+        (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
+        try:
+            return gen_case.generate(outdir / 'case.json', outdir)
+        except wm.ObservationXError as error:
+            mask_points(case, error.points)
+    raise ValueError(f'X on observation points after {TP_X_DRAWS} masks')
 
 
 def draw_early_abort(rng, case, plan):
@@ -478,7 +578,21 @@ def early_outcome(predict):
             'err': 0, 'fault': 0, 'irq': IRQ_DONE, 'first_fail': 0}
 
 
-def diag_outcome(config, model, plan, a=None):
+def aim_tp_diag_disturbance(rng, config, plan, target):
+    """An abort, wake or reset of the diagnostic session aimed at its slice load or an observation sample."""
+    kind = plan['kind']
+    if target is None or plan.get('diag_at', -1) < 0 or kind not in AIM_LEAD:
+        return
+    edges = [edge - AIM_LEAD[kind] for edge in tp_edges(config, 0, target)]
+    if kind in ('diag_abort', 'diag_wake'):
+        # stay inside the window that draw_diag_disturbance chose from, so the outcome rules hold
+        edges = [edge for edge in edges if edge <= plan['diag_at']]
+    if edges:
+        plan['diag_at'] = max(3, pick(rng, edges))
+        plan['aim'] = TP_AIMS.index(target) + 1
+
+
+def diag_outcome(config, model, plan, a=None, tp=False):
     """Registers at the end of the diagnostic session; a is an abort edge of that session."""
     natural = wm.K_ENTER + wm.slice_length(config)
     word = model['diag'][0]
@@ -501,9 +615,12 @@ def diag_outcome(config, model, plan, a=None):
         err = wm.ERR_OTP | slice_index << 4
     status = DONE | FAIL | DIAG_SESSION | aborted * ABORTED
     irq = IRQ_DONE | IRQ_DIAG | (IRQ_ERR if err & 0xF else 0)
-    return {'diag_predict': x0 + wm.K_EXIT_FIXED + config.reset_hold, 'diag_x0': x0, 'diag_status': status,
+    rows = {'diag_predict': x0 + wm.K_EXIT_FIXED + config.reset_hold, 'diag_x0': x0, 'diag_status': status,
             'diag_fault': model['fault_inf'][0] << 1 | 1, 'diag_irq': irq, 'diag_word': diag,
             'diag_err': err, 'diag_valid': diag & DIAG_VALID}
+    if tp:
+        rows['diag_obs'] = model['diag_obs'][0] if diag & DIAG_VALID else 0
+    return rows
 
 
 def expose_defect(case, op):
@@ -516,8 +633,15 @@ def expose_defect(case, op):
     return not wm.config_errors(config_of(case), op)
 
 
-def draw_lbist(rng, seed, outdir, los=False, phase=False):
-    if los:
+def draw_lbist(rng, seed, outdir, los=False, phase=False, tp=False):
+    variant = None
+    if tp:
+        kind = TP_KINDS[(seed - 1) % len(TP_KINDS)]
+        turn = (seed - 1) // len(TP_KINDS)
+        variant = TP_VARIANTS[(seed - 1) % len(TP_VARIANTS)]
+        los = variant == 'los'
+        phase = variant == 'phase'
+    elif los:
         kind = LOS_KINDS[(seed - 1) % len(LOS_KINDS)]
         turn = (seed - 1) // len(LOS_KINDS)
     elif phase:
@@ -532,27 +656,38 @@ def draw_lbist(rng, seed, outdir, los=False, phase=False):
     want_diag = kind == 'defect' and turn % 2 == 0 or diag_kind
     for _ in range(DIAG_DRAWS if diag_kind else 1):
         case, config, op = draw_config(rng, want_diag, DIAG_SHORT_CHAIN_PATTERNS if diag_kind else SHORT_CHAIN_PATTERNS,
-                                       los)
+                                       los, tp)
         if phase:
             case['shift'] = {'phase': int(rng.integers(1, PHASE_MAX + 1))}
             config = config_of(case)
         order = wm.run_slices(config, op, case['slice'])
         draw_masks(rng, case, order)
-        locked = PHASE_LOCKED_ADDRESSES if phase else LOCKED_ADDRESSES
-        plan = draw_disturbance(rng, kind, case, config, op, order, locked)
-        if los:
+        if tp:
+            draw_tp_words(rng, case, order)
+            locked, words = TP_LOCKED_ADDRESSES, RECORD_WORDS_TP
+        else:
+            locked, words = PHASE_LOCKED_ADDRESSES if phase else LOCKED_ADDRESSES, RECORD_WORDS
+        plan = draw_disturbance(rng, kind, case, config, op, order, locked, words)
+        if tp:
+            aim_tp_disturbance(rng, plan, config, order, tp_aim(seed))
+        elif los:
             aim_disturbance(rng, plan, config, order, los_offset(seed))
-        if phase:
+        elif phase:
             aim_phase_disturbance(rng, plan, config, order, phase_aim(seed))
         if diag_kind and not expose_defect(case, op):
             continue
-        case['name'] = f'random_{"los" if los else "phase" if phase else "lbist"}_{seed}'
-        (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
-        errors = gen_case.generate(outdir / 'case.json', outdir)
+        family = 'tp' if tp else 'los' if los else 'phase' if phase else 'lbist'
+        case['name'] = f'random_{family}_{seed}'
+        if tp:
+            errors = generate_masked(case, outdir)
+        else:
+            (outdir / 'case.json').write_text(json.dumps(case, indent=1) + '\n')
+            errors = gen_case.generate(outdir / 'case.json', outdir)
         if errors:
             raise ValueError(f'drawn configuration refused: {errors}')
         model = read_model(outdir / 'model.txt')
         if not diag_kind or model['fail_map'][0]:
+            plan['variant'] = variant
             return case, config_of(case), op, order, plan, model
     raise ValueError(f'no failing slice for the diagnostic session in {DIAG_DRAWS} draws')
 
@@ -585,14 +720,19 @@ def phase_refusal_rows(seed, case, op):
             ('refuse_err', 0, wm.ERR_CFG), ('refuse_irq', 0, IRQ_ERR)]
 
 
-def generate(seed, outdir, los=False, phase=False):
-    rng = np.random.default_rng((LOS_STREAM, seed) if los else (PHASE_STREAM, seed) if phase else seed)
+def generate(seed, outdir, los=False, phase=False, tp=False):
+    stream = (TP_STREAM, seed) if tp else (LOS_STREAM, seed) if los else (PHASE_STREAM, seed) if phase else seed
+    rng = np.random.default_rng(stream)
     outdir = Path(outdir)
     outdir.mkdir(parents=True, exist_ok=True)
-    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir, los, phase)
+    case, config, op, order, plan, model = draw_lbist(rng, seed, outdir, los, phase, tp)
     if plan['kind'] in DIAG_KINDS:
-        draw_diag_disturbance(rng, config, model, plan, los_offset(seed) if los else None,
-                              phase_aim(seed) if phase else None)
+        if tp:
+            draw_diag_disturbance(rng, config, model, plan)
+            aim_tp_diag_disturbance(rng, config, plan, tp_aim(seed))
+        else:
+            draw_diag_disturbance(rng, config, model, plan, los_offset(seed) if los else None,
+                                  phase_aim(seed) if phase else None)
 
     lines = [('op', 0, op), ('slice', 0, case['slice']), ('slices', 0, len(order)),
              ('kind', 0, KINDS.index(plan['kind'])), ('at', 0, plan['at'] & 0xFFFF_FFFF),
@@ -635,7 +775,7 @@ def generate(seed, outdir, los=False, phase=False):
         else:
             diag_edges = [None]
         for a in diag_edges:
-            for key, value in diag_outcome(config, model, plan, a).items():
+            for key, value in diag_outcome(config, model, plan, a, tp).items():
                 lines.append((key, 0 if a is None else a, value))
         lines.append(('diag_predict_start', 0, model['diag_predict'][0]))
         for key in ('diag_at', 'diag_interval', 'diag_word_addr', 'diag_inject', 'diag_count', 'diag_hold'):
@@ -647,6 +787,8 @@ def generate(seed, outdir, los=False, phase=False):
     if phase:
         lines.append(('aim', 0, plan.get('aim', 0)))
         lines += phase_refusal_rows(seed, case, op)
+    if tp:
+        lines += [('variant', 0, TP_VARIANTS.index(plan['variant'])), ('aim', 0, plan.get('aim', 0))]
     (outdir / 'random.txt').write_text(''.join(f'{key} {index:x} {value:x}\n' for key, index, value in lines))
 
 
@@ -748,6 +890,7 @@ def main(argv):
     kinds.add_argument('--ate', action='store_true')
     kinds.add_argument('--los', action='store_true')
     kinds.add_argument('--phase', action='store_true')
+    kinds.add_argument('--tp', action='store_true')
     parser.add_argument('--out', required=True)
     parser.add_argument('seeds', type=int, nargs='+')
     args = parser.parse_args(argv[1:])
@@ -758,12 +901,13 @@ def main(argv):
     wtn_diag_model.defect_cells = functools.lru_cache(maxsize=None)(wtn_diag_model.defect_cells)
     failed = 0
     for seed in args.seeds:
-        name = f'random_{"ate" if args.ate else "los" if args.los else "phase" if args.phase else "lbist"}_{seed}'
+        family = 'ate' if args.ate else 'los' if args.los else 'phase' if args.phase else 'tp' if args.tp else 'lbist'
+        name = f'random_{family}_{seed}'
         try:
             if args.ate:
                 generate_ate(seed, Path(args.out) / name)
             else:
-                generate(seed, Path(args.out) / name, args.los, args.phase)
+                generate(seed, Path(args.out) / name, args.los, args.phase, args.tp)
         except (wm.XError, wm.ModelError, gen_ate_case.AteCaseError, ValueError) as error:
             print(f'gen_random_case: {name}: {error}', file=sys.stderr)
             failed += 1

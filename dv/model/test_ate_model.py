@@ -164,7 +164,7 @@ def configuration_words():
 # framing against an edge-by-edge model of the tester domain, with a core whose capture inverts every cell
 
 class InvertingAte(am.AteModel):
-    def capture(self, state, capture):
+    def capture(self, state, capture, tp_en=0):
         return 1 - state
 
 
@@ -396,6 +396,75 @@ def phase_ate_case_folders():
     assert info == {'refused': 1, 'k_min': low, 'comp_status': am.CS_REFUSED | low << 8}, info
     assert running is not None and 'shift phase 0x6' in running
     assert accepted is not None and 'accepted' in accepted
+
+
+
+# test points: ATE_TP on dom_tp_en through every capture of an ATE session, no observation
+
+class EnableProbe(am.AteModel):
+    def __init__(self):
+        super().__init__(shared_model().cut())
+        self.enables = []
+
+    def capture(self, state, capture, tp_en=0):
+        self.enables.append(tp_en)
+        return super().capture(state, capture, tp_en)
+
+
+@check
+def tp_ate_enables():
+    base = json.loads((CASES / 'ate_short.json').read_text())
+    with tempfile.TemporaryDirectory() as folder:
+        path = Path(folder) / 'case.json'
+        for tp, expected in (({'enable': False, 'ate_tp': '0x80000001'}, 0), ({'ate_tp': 0}, 0),
+                             ({'enable': True, 'ate_tp': 0x8000_0001}, 0x8000_0001)):
+            path.write_text(json.dumps(dict(base, tp=tp)))
+            _, config = gen_ate_case.load_case(path)
+            assert config.tp_enable == tp.get('enable', True) and config.tp_en() == expected
+            probe = EnableProbe()
+            gen_ate_case.generate(path, Path(folder) / 'out', probe)
+            assert probe.enables == [expected] * config.patterns, (tp, probe.enables)
+        path.write_text(json.dumps(dict(base, tp={'ate_tp': '0x1_0000_0000'})))
+        try:
+            gen_ate_case.load_case(path)
+        except ValueError as error:
+            assert 'ate_tp' in str(error)
+        else:
+            raise AssertionError('a 33-bit ATE_TP was taken')
+
+
+@check
+def tp_ate_case_folders():
+    base = json.loads((CASES / 'ate_short.json').read_text())
+    with tempfile.TemporaryDirectory() as folder:
+        _, plain = ate_case_files(dict(base, name='plain'), folder)
+        _, clear = ate_case_files(dict(base, name='clear', tp={'enable': False, 'ate_tp': '0xffffffff'}), folder)
+        _, zero = ate_case_files(dict(base, name='zero', tp={'ate_tp': 0}), folder)
+
+    # CFG_TP and ATE_TP are written after the other registers, and with no enable nothing else changes
+    assert clear['ate_cfg.txt'] == plain['ate_cfg.txt'] + 'CFG_TP 00000000\nATE_TP ffffffff\n'
+    assert zero['ate_cfg.txt'] == plain['ate_cfg.txt'] + 'CFG_TP 00000001\nATE_TP 00000000\n'
+    for files in (clear, zero):
+        assert {name: text for name, text in files.items() if name != 'ate_cfg.txt'} == \
+            {name: text for name, text in plain.items() if name != 'ate_cfg.txt'}
+
+
+@check
+def tp_ate_control_points():
+    # every control point on changes the captures of the core under test, so the expected stream
+    base = json.loads((CASES / 'ate_basic.json').read_text())
+    with tempfile.TemporaryDirectory() as folder:
+        _, plain = ate_case_files(dict(base, name='plain'), folder)
+        _, full = ate_case_files(dict(base, name='full', tp={'ate_tp': '0xffffffff'}), folder)
+    assert full['ate_cfg.txt'] == plain['ate_cfg.txt'] + 'CFG_TP 00000001\nATE_TP ffffffff\n'
+    assert full['ate_model.txt'] == plain['ate_model.txt']
+    lines = [(one.split(), other.split()) for one, other in
+             zip(plain['ate_stream.txt'].splitlines(), full['ate_stream.txt'].splitlines())]
+    assert len(lines) == len(plain['ate_stream.txt'].splitlines()) == len(full['ate_stream.txt'].splitlines())
+    assert all(one[0] == other[0] for one, other in lines)
+    changed = sum(1 for one, other in lines if one[1:] != other[1:])
+    assert changed, 'ATE_TP changes no expected ate_so bit'
+    notes.append(f'ate_basic with ATE_TP 0xffffffff: {changed} of {len(lines)} stream lines expect another ate_so')
 
 
 # encoding figure

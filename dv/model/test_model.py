@@ -409,8 +409,8 @@ def los_schedule():
 # shift and unload bookkeeping with a transparent core
 
 class TransparentModel(wm.ResponseModel):
-    def _capture(self, loaded, capture):
-        return loaded.copy()
+    def _capture(self, loaded, capture, tp_en=None):
+        return loaded.copy(), None
 
 
 @check
@@ -559,18 +559,18 @@ class LaunchProbe(wm.ResponseModel):
         self.launched = []
         self.responses = []
 
-    def _launch(self, first, scan_in):
-        launched = super()._launch(first, scan_in)
+    def _launch(self, first, scan_in, tp_en=None):
+        launched = super()._launch(first, scan_in, tp_en)
         if self.corrupt:
             launched[-1, 3, 0] ^= 1
         self.firsts.append(first.copy())
         self.launched.append(launched.copy())
         return launched
 
-    def _los_capture(self, first, launched, capture):
-        response = super()._los_capture(first, launched, capture)
+    def _los_capture(self, first, launched, capture, tp_en=None):
+        response, samples = super()._los_capture(first, launched, capture, tp_en)
         self.responses.append(response.copy())
-        return response
+        return response, samples
 
 
 @check
@@ -671,13 +671,13 @@ def los_slow_defect_follows_launch():
     loaded = wm.ResponseModel().loaded_states(stream, count, 150)
     for group_mask in (0, 0b0100):
         capture = wm.Capture(launch=True, group_mask=group_mask)
-        responses = with_shared_sims(wm.ResponseModel())._los_capture(None, loaded, capture)
+        responses, _ = with_shared_sims(wm.ResponseModel())._los_capture(None, loaded, capture)
         first = np.empty_like(loaded)
         first[:, :, :-1] = loaded[:, :, 1:]
         first[0, :, -1] = 0
         first[1:, :, -1] = responses[:-1, :, 0]
         slow = with_shared_sims(wtn_diag_model.DefectModel('slow'))
-        seen = slow._los_capture(first, loaded, capture).reshape(count, -1)
+        seen = slow._los_capture(first, loaded, capture)[0].reshape(count, -1)
         expected = responses.reshape(count, -1).copy()
         if not group_mask:
             rise = (first.reshape(count, -1)[:, source] == 0) & (loaded.reshape(count, -1)[:, source] == 1)
@@ -974,6 +974,636 @@ def planted_group_crossing_fails():
         assert any(line.startswith('chain 41 cell 10') and 'dom_clk[2]' in line for line in result.violations), \
             (kind, result.violations[:5])
         assert result.counts == [6000, 5999, 6001, 6017], result.counts
+
+
+
+# test points
+
+TP_BUDGET = 718
+RELEASE_BUDGET = 610
+OBS_MAX_PER_INPUT = 2
+
+
+def spec_register(name):
+    row = re.search(rf'^(0x[0-9A-F]{{3}})\s+{name}\s+(\w+)\s+(0x[0-9A-F_]+)', SPEC.read_text(), re.M)
+    assert row, f'no {name} row in the register map'
+    return int(row.group(1), 16), row.group(2), int(row.group(3).replace('_', ''), 16)
+
+
+@check
+def tp_register_words():
+    assert spec_register('CFG_TP') == (wm.REGISTER_OFFSETS['cfg_tp'], 'RW', 0) == (0x05C, 'RW', 0)
+    assert spec_register('ATE_TP') == (wm.REGISTER_OFFSETS['ate_tp'], 'RW', 0) == (0x094, 'RW', 0)
+    assert spec_register('DIAG_OBS') == (0x074, 'RO', 0)
+    assert re.search(r'^\[0\]\s+TP_ENABLE\s', SPEC.read_text(), re.M), 'no TP_ENABLE field at [0]'
+    reset = wm.Config().register_words()
+    assert reset['cfg_tp'] == 0 and reset['ate_tp'] == 0
+    words = wm.Config(tp_enable=True, ate_tp=0x8000_0001).register_words()
+    assert words['cfg_tp'] == 1 and words['ate_tp'] == 0x8000_0001
+    assert {key: value for key, value in words.items() if key not in ('cfg_tp', 'ate_tp')} == \
+        {key: value for key, value in reset.items() if key not in ('cfg_tp', 'ate_tp')}
+    assert wm.Config(ate_tp=1 << 32 | 5).register_words()['ate_tp'] == 5
+    offsets = list(wm.REGISTER_OFFSETS.values())
+    assert len(set(offsets)) == len(offsets)
+
+
+@check
+def tp_record_layout():
+    text = SPEC.read_text()
+    assert re.search(r'^0 to 9\s+Seed record: seed\[31:0\], seed\[63:32\], mask\[31:0\].*?tp_en\[31:0\],\s+obs_mask\[31:0\], CRC\.',
+                     text, re.M | re.S)
+    assert re.search(r'^10 to 12\s+Final signature record', text, re.M)
+    mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+    mask[[1, 63, 100]] = 1
+    seed = 0x0123456789ABCDEF
+    release = wm.seed_record(seed, mask)
+    record = wm.seed_record(seed, mask, (0xA5A5_0F0F, 0x8000_0003))
+    assert len(release) == 8 and len(record) == 10
+    assert record[:7] == release[:7] and record[7] == 0xA5A5_0F0F and record[8] == 0x8000_0003
+    assert record[9] == bitwise_crc32(b''.join(word.to_bytes(4, 'little') for word in record[:9]))
+    assert record[9] != release[7]
+
+    words = wm.record_set(seed, mask, 0xFEDCBA9876543210, [0x1111222233334444, 5], (0xA5A5_0F0F, 0x8000_0003))
+    assert [words[offset] for offset in range(10)] == record
+    assert words[10] == 0x76543210 and words[11] == 0xFEDCBA98
+    assert words[12] == bitwise_crc32(bytes.fromhex('10325476' '98badcfe'))
+    assert not any(offset in words for offset in (13, 14, 15))
+    assert words[16] == 0x33334444 and words[17] == 0x11112222 and words[19] == 5 and len(words) == 19
+    plain = wm.record_set(seed, mask, 0xFEDCBA9876543210, [0x1111222233334444, 5])
+    assert [plain[offset] for offset in range(8)] == release and plain[8] == words[10] and len(plain) == 17
+
+
+def budget_configs(length, tp):
+    """KEYON configurations at reset CFG_OTP whose slice length is exactly length."""
+    found = []
+    captures = [wm.Capture(launch=True)] + [wm.Capture((count,) * 4) for count in range(1, 5)]
+    captures += [wm.Capture((count, 4, 4, 4), 0, True) for count in range(1, 5)]
+    for capture in captures:
+        for pats in range(16, 129, 16):
+            for chain_len in range(1, wm.MAX_CHAIN_LEN + 1):
+                config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=pats, chain_len=chain_len,
+                                   capture=capture, tp_enable=tp)
+                if wm.slice_length(config) == length:
+                    found.append(config)
+    return found
+
+
+@check
+def tp_prefetch_budget():
+    assert wm.record_budget(wm.Config()) == RELEASE_BUDGET
+    assert wm.record_budget(wm.Config(tp_enable=True)) == TP_BUDGET
+    assert wm.record_budget(wm.Config(tp_enable=True, otp_retries=0, pready_timeout=1)) == 13 * 3 + 16
+
+    # P = 16, C = 30, W = 6: slice length 610, accepted with TP_ENABLE clear and refused with it set
+    boundary = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16, chain_len=30)
+    assert wm.slice_length(boundary) == RELEASE_BUDGET and wm.config_errors(boundary) == []
+    boundary.tp_enable = True
+    errors = wm.config_errors(boundary)
+    assert len(errors) == 1 and f'prefetch budget {TP_BUDGET}' in errors[0], errors
+    assert wm.config_errors(boundary, wm.OP_RUN_SLICE) == []
+    assert wm.config_errors(wm.Config(mode=wm.MODE_KEYON, slices=1, pats=16, chain_len=30, tp_enable=True)) == []
+
+    # both sides of both budgets
+    for tp, budget in ((False, RELEASE_BUDGET), (True, TP_BUDGET)):
+        accepted = budget_configs(budget, tp)
+        refused = budget_configs(budget - 1, tp)
+        assert accepted and refused, (tp, len(accepted), len(refused))
+        assert all(wm.config_errors(config) == [] for config in accepted)
+        assert all(wm.config_errors(config) for config in refused)
+        notes.append(f'prefetch budget {budget} (TP_ENABLE {int(tp)}): {len(accepted)} KEYON configurations of '
+                     f'slice length {budget} accepted, {len(refused)} of {budget - 1} refused')
+
+    # the diagnostic interval budget does not change
+    config = wm.Config(pats=16, chain_len=1, diag_enable=True, otp_retries=0, pready_timeout=1, tp_enable=True)
+    assert wm.interval_budget(config) == 3 * 3 + 16 and wm.config_errors(config) == []
+
+
+@check
+def observation_compactor_table():
+    table = wm.tables()['observation']
+    chains = {tuple(sorted(row.tolist())) for row in wm.tables()['compactor']}
+    assert table.shape == (wm.TEST_POINTS, 3)
+    assert all(len(set(row.tolist())) == 3 for row in table)
+    points = {tuple(sorted(row.tolist())) for row in table}
+    assert len(points) == wm.TEST_POINTS and not points & chains
+    assert np.bincount(table.ravel(), minlength=64).max() <= OBS_MAX_PER_INPUT
+    assert np.array_equal(wm.read_tables_pkg()['OBS_COMPACTOR'], table)
+
+    rng = np.random.default_rng(31)
+    registers = [int(value) for value in rng.integers(0, 1 << 32, 40, dtype=np.int64)] + [0, 1 << 31, wm.TP_MASK]
+    words = wm.observation_words(registers)
+    for register, word in zip(registers, words.tolist()):
+        expected = 0
+        for point in range(wm.TEST_POINTS):
+            if (register >> point) & 1:
+                for bit in table[point]:
+                    expected ^= 1 << int(bit)
+        assert word == expected, hex(register)
+
+    # one point alone and one point with one chain never cancel in the MISR input
+    for point in range(wm.TEST_POINTS):
+        single = int(wm.observation_words([1 << point])[0])
+        assert bin(single).count('1') == 3
+        for chain in range(wm.CHAINS):
+            row = np.zeros((1, wm.CHAINS), dtype=np.uint8)
+            row[0, chain] = 1
+            assert int(wm.compact(row, np.zeros(wm.CHAINS, dtype=np.uint8))[0]) != single
+
+
+@check
+def observation_register_rules():
+    X = wm.X_VALUE
+    samples = np.zeros((3, wm.TEST_POINTS), dtype=np.uint8)
+    samples[0, [0, 8, 9, 31]] = 1
+    samples[1, [3, 17]] = X
+    samples[2, :] = 1
+    registers, unknown = wm.observation_registers(samples, 0)
+    assert registers.tolist() == [1 | 1 << 8 | 1 << 9 | 1 << 31, 0, wm.TP_MASK] and unknown.tolist() == [0, 1 << 3 | 1 << 17, 0]
+
+    # a masked point takes 0, an unknown value included, and so does every point of a masked group
+    registers, unknown = wm.observation_registers(samples, 1 << 3 | 1 << 31)
+    assert registers.tolist() == [1 | 1 << 8 | 1 << 9, 0, wm.TP_MASK & ~(1 << 3 | 1 << 31)]
+    assert unknown.tolist() == [0, 1 << 17, 0]
+    registers, unknown = wm.observation_registers(samples, 1 << 3, 0b0100)
+    assert registers.tolist()[2] == wm.TP_MASK & ~(1 << 3) & ~(0xFF << 16) and unknown.tolist() == [0, 0, 0]
+    assert wm.group_points(0b1001) == 0xFF0000FF
+    try:
+        wm.checked_registers(samples, 1 << 3, 0)
+    except wm.ObservationXError as error:
+        assert error.points == [17]
+    else:
+        raise AssertionError('X on unmasked point 17 was not reported')
+
+
+class TransparentTp(wm.ResponseModel):
+    """A core that captures nothing. Observation point k carries cell 0 of chain k before the capture,
+    inverted while control point k is enabled, and reads 0 for a group without a pulse."""
+
+    def __init__(self):
+        super().__init__()
+        self.enables = []
+
+    def _observe(self, state, capture, tp_en):
+        self.enables.extend(np.asarray(tp_en).tolist())
+        samples = state[:, :wm.TEST_POINTS, 0] ^ wm.value_bits(tp_en, wm.TEST_POINTS)
+        pulsed = {group for groups in capture.schedule() for group in groups}
+        for group in range(wm.GROUPS):
+            if group not in pulsed:
+                samples[:, group * wm.TP_PER_GROUP:(group + 1) * wm.TP_PER_GROUP] = 0
+        return samples
+
+    def _capture(self, loaded, capture, tp_en=None):
+        return loaded.copy(), None if tp_en is None else self._observe(loaded, capture, tp_en)
+
+    def _launch(self, first, scan_in, tp_en=None):
+        launched = np.empty_like(first)
+        launched[:, :, 1:] = first[:, :, :-1]
+        launched[:, :, 0] = scan_in
+        return launched
+
+    def _los_capture(self, first, launched, capture, tp_en=None):
+        return self._capture(launched, capture, tp_en)
+
+
+def hand_signature(stream, before, length, pats, mask, tp_en, obs_mask, group_mask):
+    """Signature and intervals of a TransparentTp slice, bit by bit from the specification."""
+    compactor = wm.tables()['compactor']
+    observation = wm.tables()['observation']
+    signature = 0
+    intervals = []
+    registers = []
+    for pattern in range(pats):
+        # cell 0 of chain k after load window w holds the last bit shifted in
+        register = 0
+        for point in range(wm.TEST_POINTS):
+            value = int(stream[pattern * length + length - 1, point]) ^ (tp_en >> point) & 1
+            if (obs_mask >> point) & 1 or (group_mask >> (point // wm.TP_PER_GROUP)) & 1:
+                value = 0
+            register |= value << point
+        registers.append(register)
+    for step in range(pats * length):
+        shift = length + step
+        row = stream[shift - 150] if shift >= 150 else before[:, 149 - shift]
+        data = 0
+        for chain in range(wm.CHAINS):
+            if row[chain] and not mask[chain]:
+                for bit in compactor[chain]:
+                    data ^= 1 << int(bit)
+        if step % length == 0:
+            for point in range(wm.TEST_POINTS):
+                if (registers[step // length] >> point) & 1:
+                    for bit in observation[point]:
+                        data ^= 1 << int(bit)
+        top = signature >> 63
+        signature = ((signature << 1) & wm.WORD_MASK) ^ data ^ (0x1B if top else 0)
+        if (step + 1) % (16 * length) == 0:
+            intervals.append(signature)
+    return signature, intervals, registers
+
+
+@check
+def tp_hand_checked_slices():
+    rng = np.random.default_rng(32)
+    cases = [(150, wm.Capture()), (150, wm.Capture((1, 2, 3, 4), 0b0100, True)), (7, wm.Capture((2, 1, 2, 1), 0b0001)),
+             (150, wm.Capture(launch=True, group_mask=0b1000)), (3, wm.Capture(launch=True))]
+    for length, capture in cases:
+        config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=32, chain_len=length, capture=capture, tp_enable=True)
+        slices = []
+        for index in range(2):
+            mask = (rng.random(wm.CHAINS) < 0.1).astype(np.uint8)
+            slices.append((int(rng.integers(1, 1 << 62)), mask, int(rng.integers(0, 1 << 32)),
+                           int(rng.integers(0, 1 << 32)) & int(rng.integers(0, 1 << 32))))
+        before = rng.integers(0, 2, (wm.CHAINS, 150), dtype=np.uint8)
+        model = TransparentTp()
+        results = model.run_session(slices, config, before=before)
+        assert model.enables == [slices[0][2]] * 32 + [slices[1][2]] * 32, (length, capture)
+        state = before
+        for (seed, mask, tp_en, obs_mask), result in zip(slices, results):
+            stream = wm.scan_in_stream(seed, 33 * length)
+            signature, intervals, registers = hand_signature(stream, state, length, 32, mask, tp_en, obs_mask,
+                                                             capture.group_mask)
+            assert result.signature == signature and result.intervals == intervals, (length, capture)
+            assert result.observations.tolist() == registers
+            assert any(registers)
+            state = result.final_state
+
+        # with TP_ENABLE clear the same slices sign as release 1.0, enables and observations unused
+        model = TransparentTp()
+        clear = model.run_session(slices, wm.Config(**{**config.__dict__, 'tp_enable': False}), before=before)
+        state = before
+        for (seed, mask, _, _), result in zip(slices, clear):
+            stream = wm.scan_in_stream(seed, 33 * length)
+            signature, intervals, _ = hand_signature(stream, state, length, 32, mask, 0, wm.TP_MASK, 0)
+            assert result.signature == signature and result.observations is None and model.enables == []
+            state = result.final_state
+
+        # all points masked with TP_ENABLE set signs as TP_ENABLE clear
+        masked = TransparentTp().run_session([(seed, mask, tp_en, wm.TP_MASK) for seed, mask, tp_en, _ in slices],
+                                             config, before=before)
+        assert [result.signature for result in masked] == [result.signature for result in clear]
+        assert [result.intervals for result in masked] == [result.intervals for result in clear]
+
+
+class XOnPoint(TransparentTp):
+    def __init__(self, point, pattern):
+        super().__init__()
+        self.point = point
+        self.pattern = pattern
+
+    def _observe(self, state, capture, tp_en):
+        samples = super()._observe(state, capture, tp_en)
+        if samples.shape[0] > self.pattern:
+            samples[self.pattern, self.point] = wm.X_VALUE
+        return samples
+
+
+@check
+def x_on_observation_point():
+    import wtn_sim4
+    point, pattern, length = 13, 5, 150
+    config = wm.Config(pats=32, chain_len=length, tp_enable=True)
+    mask = np.zeros(wm.CHAINS, dtype=np.uint8)
+    seed = 0x0B5E_0000_0000_0007
+    try:
+        XOnPoint(point, pattern).run_session([(seed, mask, 0, 0)], config)
+    except wm.ObservationXError as error:
+        assert error.points == [point]
+    else:
+        raise AssertionError('the model took an X on an unmasked observation point')
+    masked = XOnPoint(point, pattern).run_session([(seed, mask, 0, 1 << point)], config, keep_unload=True)[0]
+    plain = TransparentTp().run_session([(seed, mask, 0, 1 << point)], config)[0]
+    assert masked.signature == plain.signature
+
+    # four-valued: the X enters the MISR at the first unload step of window pattern+1, in the bits of its row
+    probe = XOnPoint(point, pattern)
+    samples = probe._observe(masked.unload.reshape(32, length, wm.CHAINS)[:, ::-1].transpose(0, 2, 1), config.capture,
+                             np.zeros(32, dtype=np.int64))
+    row = sum(1 << int(bit) for bit in wm.tables()['observation'][point])
+    step = pattern * length
+    words = wm.misr_words(masked.unload, mask, length, wm.observation_registers(samples, 1 << point)[0])
+    assert wtn_sim4.misr4_run(words, np.zeros_like(words))[0] == masked.signature
+    before_x = wtn_sim4.slice_misr4(masked.unload[:step], mask, length, samples[:pattern], 0)
+    at_x = wtn_sim4.slice_misr4(masked.unload[:step + 1], mask, length, samples[:pattern + 1], 0)
+    assert before_x[1] == 0 and at_x[1] == row, (hex(at_x[1]), hex(row))
+    value, unknown, snapshots = wtn_sim4.slice_misr4(masked.unload, mask, length, samples, 0, every=16 * length)
+    assert unknown != 0 and snapshots[0][1] != 0 and value & unknown == 0
+    value, unknown, snapshots = wtn_sim4.slice_misr4(masked.unload, mask, length, samples, 1 << point, every=16 * length)
+    assert unknown == 0 and value == masked.signature and [entry[0] for entry in snapshots] == masked.intervals
+    notes.append(f'X on observation point {point} at pattern {pattern}: {bin(at_x[1]).count("1")} MISR bits unknown '
+                 f'at its step, {bin(unknown).count("1") if unknown else 0} when masked')
+
+
+
+# test points through the netlist of the core under test
+
+def generated_here(cases, folder):
+    """gen_case expectations of each case, run in this process with one simulator of each kind."""
+    import gen_case
+    import wtn_sim4
+    builders = wtn_sim4.fast_cut, wtn_sim4.fast_scan
+    wtn_sim4.fast_cut, wtn_sim4.fast_scan = (functools.lru_cache(maxsize=None)(build) for build in builders)
+    results = []
+    try:
+        for case in cases:
+            path = Path(folder) / f'{case["name"]}.json'
+            path.write_text(json.dumps(case))
+            out = Path(folder) / case['name']
+            assert gen_case.generate(path, out) == []
+            lines = [line.split() for text in ('expect.txt', 'model.txt')
+                     for line in (out / text).read_text().splitlines()]
+            assert all(len(fields) == 3 for fields in lines)
+            items = {(key, int(index, 16)): int(value, 16) for key, index, value in lines}
+            results.append((items, read_image(out / 'otp.hex')))
+    finally:
+        wtn_sim4.fast_cut, wtn_sim4.fast_scan = builders
+    return results
+
+
+def read_image(path):
+    image = {}
+    address = None
+    for line in Path(path).read_text().split():
+        if line.startswith('@'):
+            address = int(line[1:], 16)
+        else:
+            image[address] = int(line, 16)
+            address += 1
+    return image
+
+
+def obs_rows(items, index, pats):
+    return [items[('obs', index << 10 | pattern)] for pattern in range(pats)]
+
+
+@check
+def tp_gen_case_records():
+    tp = {'tp_en': ['0x1', '0x80000000', '0xffffffff'], 'obs_mask': {'1': '0xff00ff00'}, 'obs_rows': True}
+    case = {'name': 'tp', 'command': 'RUN', 'mode': 'KEYON', 'slices': 3, 'pats': 32, 'chain_len': 150, 'seed': 12,
+            'otp': {'base': 0x400}, 'tp': tp}
+    masked = dict(case, name='masked', tp=dict(tp, obs_mask='0xffffffff'))
+    with tempfile.TemporaryDirectory() as folder:
+        (items, image), (plain, _) = generated_here([case, masked], folder)
+
+    assert items[('reg', 0x05C)] == 1 and items[('reg', 0x094)] == 0
+    enables = [0x1, 0x8000_0000, wm.TP_MASK]
+    masks = [0, 0xFF00_FF00, 0]
+    for index in range(3):
+        assert items[('tp_en', index)] == enables[index] and items[('obs_mask', index)] == masks[index]
+        mask = np.array([(items[('mask', index)] >> chain) & 1 for chain in range(wm.CHAINS)], dtype=np.uint8)
+        start = 0x100 + index * wm.OTP_SET_WORDS
+        record = wm.seed_record(items[('seed', index)], mask, (enables[index], masks[index]))
+        assert [image[start + offset] for offset in range(10)] == record
+        assert [image[start + 10 + offset] for offset in range(3)] == wm.signature_record(items[('golden', index)])
+        assert not any(start + offset in image for offset in (13, 14, 15))
+        assert image[start + 16] == items[('interval', index << 8)] & 0xFFFFFFFF
+        assert items[('golden', index)] == items[('signature', index)]
+
+        # the observation registers reach the MISR only at the first unload step of each window, so
+        # the signature less the all-masked one is the MISR of those steps alone
+        registers = obs_rows(items, index, 32)
+        assert all(register & masks[index] == 0 for register in registers)
+        assert not any(obs_rows(plain, index, 32))
+        words = np.zeros(32 * 150, dtype=np.uint64)
+        words[::150] = wm.observation_words(registers)
+        alone, snapshots = wm.misr_run(0, words, every=16 * 150)
+        assert items[('signature', index)] ^ plain[('signature', index)] == alone
+        assert [items[('interval', index << 8 | k)] ^ plain[('interval', index << 8 | k)] for k in range(2)] == snapshots
+        assert alone != 0
+    assert items[('pass', 0)] == 1 and items[('diag_obs', 0)] == 0
+
+
+@check
+def tp_clear_equals_release():
+    case = {'name': 'plain', 'command': 'RUN_SLICE', 'slice': 6, 'pats': 32, 'chain_len': 150, 'seed': 6, 'diag': True,
+            'defect': 'stuck'}
+    clear = dict(case, name='clear', tp={'enable': False, 'tp_en': '0xffffffff', 'ate_tp': 7})
+    quiet = dict(case, name='quiet', tp={'tp_en': 0, 'obs_mask': '0xffffffff'})
+    with tempfile.TemporaryDirectory() as folder:
+        (plain, plain_image), (off, off_image), (on, on_image) = generated_here([case, clear, quiet], folder)
+    added = {('reg', 0x05C), ('reg', 0x094), ('diag_obs', 0)}
+    assert off[('reg', 0x05C)] == 0 and off[('reg', 0x094)] == 7 and off[('diag_obs', 0)] == 0
+    assert {key: value for key, value in off.items() if key not in added} == plain and off_image == plain_image
+
+    # TP_ENABLE set with no control point and every point masked signs as release 1.0, from other records
+    tp_keys = {('tp_en', 6), ('obs_mask', 6)}
+    assert on[('reg', 0x05C)] == 1 and on[('tp_en', 6)] == 0 and on[('obs_mask', 6)] == wm.TP_MASK
+    assert {key: value for key, value in on.items() if key not in added | tp_keys} == plain
+    assert plain[('diag', 0)] & 1 and on[('diag_obs', 0)] == 0
+    start = 6 * wm.OTP_SET_WORDS
+    assert on_image[start + 7] == 0 and on_image[start + 8] == wm.TP_MASK
+    assert on_image[start + 10] == plain_image[start + 8] and start + 10 in on_image
+    assert len(on_image) == len(plain_image) + 2
+
+
+@check
+def tp_diagnosis_obs():
+    tp = {'tp_en': '0x0f0f0f0f', 'obs_mask': '0x00010000', 'obs_rows': True}
+    cases = [{'name': 'loc', 'command': 'RUN_SLICE', 'slice': 3, 'pats': 64, 'chain_len': 150, 'seed': 8,
+              'diag': True, 'defect': 'stuck', 'tp': tp},
+             {'name': 'los', 'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 32, 'chain_len': 150, 'seed': 9,
+              'capture': {'launch': True}, 'diag': True, 'defect': 'slow', 'tp': tp}]
+    with tempfile.TemporaryDirectory() as folder:
+        results = generated_here(cases, folder)
+    for case, (items, _) in zip(cases, results):
+        diag = items[('diag', 0)]
+        assert diag & 1, (case['name'], hex(diag))
+        index, pattern = (diag >> 3) & 0x1F, (diag >> 14) & 0x3FF
+        assert pattern == 16 * ((diag >> 8) & 0x3F) + 15
+        # the rerun of a full-length slice repeats the session's slice, so DIAG_OBS is its O_(16k+15)
+        assert items[('diag_obs', 0)] == items[('obs', index << 10 | pattern)], case['name']
+        assert items[('diag_obs', 0)] & 0x0001_0000 == 0
+        assert any(obs_rows(items, index, case['pats'])), case['name']
+        notes.append(f'tp diagnosis {case["name"]}: slice {index}, pattern {pattern}, '
+                     f'DIAG_OBS {items[("diag_obs", 0)]:08x}')
+
+
+@check
+def tp_launch_and_phase():
+    # fault-free, LOS observes what a LOC train of one pulse per group observes, and PHASE changes nothing
+    tp = {'tp_en': ['0x00ff00ff', '0xff00ff00'], 'obs_mask': '0x00000081', 'obs_rows': True}
+    base = {'command': 'RUN', 'mode': 'KEYON', 'slices': 2, 'pats': 32, 'chain_len': 150, 'seed': 10, 'tp': tp}
+    cases = [dict(base, name='los', capture={'launch': True, 'group_mask': 2, 'pulses': [3, 1, 4, 1]}),
+             dict(base, name='loc', capture={'group_mask': 2, 'pulses': [1, 1, 1, 1]}),
+             dict(base, name='short_los', command='RUN_SLICE', chain_len=5, pats=16, capture={'launch': True}),
+             dict(base, name='short_loc', command='RUN_SLICE', chain_len=5, pats=16, capture={'pulses': [1, 1, 1, 1]}),
+             dict(base, name='phase', capture={'pulses': [1, 2, 3, 4], 'stagger': True}, shift={'phase': 15}),
+             dict(base, name='rising', capture={'pulses': [1, 2, 3, 4], 'stagger': True})]
+    with tempfile.TemporaryDirectory() as folder:
+        results = [items for items, _ in generated_here(cases, folder)]
+    timing = {'reg', 'predict', 'final_predict', 'load_edge', 'last_edge', 'group_flops', 'group_scan_flops'}
+    for first, second in ((0, 1), (2, 3), (4, 5)):
+        one, other = results[first], results[second]
+        assert {key: value for key, value in one.items() if key[0] not in timing} == \
+            {key: value for key, value in other.items() if key[0] not in timing}, cases[first]['name']
+        assert any(value for key, value in one.items() if key[0] == 'obs')
+        assert all(value & 0xFF00 == 0 for key, value in results[0].items() if key[0] == 'obs')
+
+
+def x_chain_to_point():
+    """The chain whose cells, all unknown, make the fewest observation points unknown, and those points."""
+    import cut_kyupy
+    cut = shared_sim('capture')
+    rng = np.random.default_rng(33)
+    found = []
+    for start in range(0, wm.CHAINS, SHARED_BATCH):
+        state = rng.integers(0, 2, (SHARED_BATCH, wm.CHAINS, 150), dtype=np.uint8)
+        chains = list(range(start, min(start + SHARED_BATCH, wm.CHAINS)))
+        for pattern, chain in enumerate(chains):
+            state[pattern, chain] = cut_kyupy.X
+        _, samples = cut.capture(state[:len(chains)], (2, 2, 2, 2), 0, False, probe=None, tp_en=0, observe=True)
+        for pattern, chain in enumerate(chains):
+            points = np.nonzero(samples[pattern] == cut_kyupy.X)[0].tolist()
+            if points and chain not in cut_kyupy.X_CHAINS:
+                found.append((len(points), chain, points))
+    assert found, 'no chain reaches an observation point'
+    return min(found)[1:]
+
+
+@check
+def x_on_observation_point_netlist():
+    # The unknown tail of a chain of the domain, carried into a slice of C = 1, reaches observation
+    # points. Every chain is masked, so that the MISR takes the observation registers alone.
+    import wtn_sim4
+    chain, points = x_chain_to_point()
+    model = with_shared_sims(wm.ResponseModel())
+    config = wm.Config(pats=16, chain_len=1, tp_enable=True)
+    before = np.random.default_rng(34).integers(0, 2, (wm.CHAINS, 150), dtype=np.uint8)
+    before[chain] = wm.X_VALUE
+    mask = np.ones(wm.CHAINS, dtype=np.uint8)
+    seed = 0x0B5E_0000_0000_0011
+    try:
+        model.run_session([(seed, mask, 0, 0)], config, before=before)
+    except wm.ObservationXError as error:
+        unknown = error.points
+    else:
+        raise AssertionError('the model took an X on an unmasked observation point')
+    assert set(unknown) & set(points), (points, unknown)
+    obs_mask = sum(1 << point for point in unknown)
+    result = model.run_session([(seed, mask, 0, obs_mask)], config, before=before, keep_unload=True)[0]
+    assert (result.samples[:, unknown] == wm.X_VALUE).any(axis=0).all()
+
+    value, spread, _ = wtn_sim4.slice_misr4(result.unload, mask, 1, result.samples, 0)
+    assert spread != 0
+    first = int(np.nonzero((result.samples == wm.X_VALUE).any(axis=1))[0][0])
+    row = 0
+    for point in np.nonzero(result.samples[first] == wm.X_VALUE)[0]:
+        for bit in wm.tables()['observation'][point]:
+            row |= 1 << int(bit)
+    assert wtn_sim4.slice_misr4(result.unload[:first + 1], mask, 1, result.samples[:first + 1], 0)[1] == row
+    value, spread, snapshots = wtn_sim4.slice_misr4(result.unload, mask, 1, result.samples, obs_mask, every=16)
+    assert spread == 0 and value == result.signature and [entry[0] for entry in snapshots] == result.intervals
+    notes.append(f'netlist X: chain {chain} unknown makes observation points {unknown} unknown at C = 1; '
+                 f'unmasked, {bin(row).count("1")} MISR bits unknown at the first step and the signature unknown')
+
+
+@check
+def tp_case_format_errors():
+    import gen_case
+    base = {'name': 'bad', 'command': 'RUN_SLICE', 'slice': 4, 'pats': 16, 'chain_len': 150, 'seed': 1}
+    refused = [({'sets': 'cut', 'tp_en': 1}, 'both'), ({'tp_en': '0x100000000'}, 'tp_en'),
+               ({'obs_mask': -1}, 'obs_mask'), ({'tp_en': [1, 2]}, 'slice 4'), ({'sets': 'other'}, 'sets'),
+               ({'ate_tp': 1 << 32}, 'ate_tp')]
+    with tempfile.TemporaryDirectory() as folder:
+        path = Path(folder) / 'bad.json'
+        for tp, reason in refused:
+            path.write_text(json.dumps(dict(base, tp=tp)))
+            try:
+                case, _ = gen_case.load_case(path)
+                gen_case.slice_tp(case, 4)
+            except ValueError as error:
+                assert reason in str(error), (tp, str(error))
+            else:
+                raise AssertionError(f'tp {tp} was taken')
+        path.write_text(json.dumps(dict(base, bad_record={'4': 'tp_en_word'})))
+        run = subprocess.run([sys.executable, str(HERE / 'gen_case.py'), str(path), folder],
+                             capture_output=True, text=True)
+        assert run.returncode == 1 and 'bad_record kind tp_en_word' in run.stderr
+
+    case = dict(base, tp={'tp_en': {'4': '0x10'}, 'obs_mask': [0, 0, 0, 0, '0xF0000000']})
+    assert gen_case.slice_tp(case, 4) == (0x10, 0xF000_0000) and gen_case.slice_tp(case, 3) == (0, 0)
+    assert gen_case.slice_tp(dict(base, tp={'enable': False, 'tp_en': 5}), 4) is None
+    assert gen_case.slice_tp(base, 4) is None and gen_case.slice_tp(dict(base, tp={}), 4) == (0, 0)
+
+
+@check
+def tp_cut_sets():
+    import gen_case
+    published = json.loads(gen_case.TP_SETS.read_text())
+    assert len(published['tp_en']) == len(published['obs_mask']) == wm.MAX_SLICES
+    assert all(0 <= int(value) <= wm.TP_MASK for value in published['tp_en'] + published['obs_mask'])
+    case = {'name': 'sets', 'command': 'RUN', 'mode': 'KEYON', 'slices': 32, 'tp': {'sets': 'cut'}}
+    own = dict(case, tp={'sets': 'cut', 'obs_mask': '0x0000ff00'})
+    for index in range(wm.MAX_SLICES):
+        assert gen_case.slice_tp(case, index) == (published['tp_en'][index], published['obs_mask'][index])
+        assert gen_case.slice_tp(own, index) == (published['tp_en'][index], 0xFF00)
+    assert len(set(published['tp_en'])) > 1
+
+    # a missing file is an error of the case, not an empty set
+    saved = gen_case.TP_SETS
+    gen_case.tp_sets.cache_clear()
+    gen_case.TP_SETS = saved.with_name('no_such_sets.json')
+    try:
+        gen_case.slice_tp(case, 0)
+    except ValueError as error:
+        assert 'no_such_sets.json' in str(error)
+    else:
+        raise AssertionError('a missing enable-set file was taken')
+    finally:
+        gen_case.TP_SETS = saved
+        gen_case.tp_sets.cache_clear()
+
+@check
+def tp_bad_records():
+    case = {'name': 'bad', 'command': 'RUN', 'mode': 'KEYON', 'slices': 4, 'pats': 16, 'chain_len': 150, 'seed': 2,
+            'tp': {'tp_en': [1, 2, 4, 8], 'obs_mask': '0x11111111'},
+            'bad_record': {'0': 'tp_en_word', '1': 'obs_mask_word', '2': 'seed_crc', '3': 'final_crc'}}
+    with tempfile.TemporaryDirectory() as folder:
+        ((items, image),) = generated_here([case], folder)
+    assert items[('err', 0)] == wm.ERR_OTP and items[('final_predict', 0)] == 0 and items[('fault_inf', 0)] == 1
+    for index in range(4):
+        start = index * wm.OTP_SET_WORDS
+        words = [image[start + offset] for offset in range(10)]
+        crc_ok = wm.crc32_words(words[:9]) == words[9]
+        final = [image[start + 10 + offset] for offset in range(3)]
+        assert crc_ok == (index == 3), index
+        assert (wm.crc32_words(final[:2]) == final[2]) == (index != 3), index
+    assert image[7] == 1 ^ 1 << 5 and image[wm.OTP_SET_WORDS + 8] == 0x1111_1111 ^ 1 << 30
+
+
+@check
+def tp_random_family():
+    import gen_random_case as grc
+    assert sorted(grc.TP_KINDS) == sorted(grc.KINDS)
+    assert [grc.TP_VARIANTS[(seed - 1) % 3] for seed in (1, 2, 3, 4)] == ['loc', 'los', 'phase', 'loc']
+    for capture in (wm.Capture((1, 2, 3, 4)), wm.Capture((2, 1, 4, 3), 0b0100, True), wm.Capture(launch=True)):
+        config = wm.Config(mode=wm.MODE_KEYON, slices=2, pats=16, chain_len=9, capture=capture)
+        window = capture.window()
+        for position in range(2):
+            load = wm.K_ENTER + position * wm.slice_length(config)
+            edges = grc.sample_edges(config, position)
+            assert grc.tp_edges(config, position, ('load', -1)) == [load - 1]
+            for w, edge in enumerate(edges):
+                a = load + w * (9 + window) + 9
+                # LOC train cycle t at a+3+t, LOS capture at a+1
+                pulse = a + 1 if capture.launch else a + 3 + len(capture.schedule()) - 1
+                assert edge == pulse and a < edge < a + window + 1
+    targets = {grc.tp_aim(seed) for seed in range(1, 2 * len(grc.TP_KINDS) * len(grc.TP_AIMS))}
+    assert targets == set(grc.TP_AIMS)
+
+    with tempfile.TemporaryDirectory() as folder:
+        out = Path(folder) / 'random_tp_10'
+        grc.generate(10, out, tp=True)
+        case = json.loads((out / 'case.json').read_text())
+        rows = {(key, int(index, 16)): int(value, 16) for key, index, value in
+                (line.split() for line in (out / 'random.txt').read_text().splitlines())}
+        model = (out / 'model.txt').read_text()
+        expect = (out / 'expect.txt').read_text()
+    assert case['name'] == 'random_tp_10' and case['tp']['enable'] and 'shift' not in case
+    assert not case['capture'].get('launch', False)
+    assert rows[('kind', 0)] == grc.KINDS.index(grc.TP_KINDS[9]) and rows[('variant', 0)] == 0
+    assert 'reg 05c 00000001' in expect
+    for index in case['tp']['tp_en']:
+        assert f'tp_en {int(index):x} {int(case["tp"]["tp_en"][index], 0):08x}' in model
 
 
 def main():

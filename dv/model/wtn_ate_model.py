@@ -246,6 +246,12 @@ class AteConfig:
     capture: wm.Capture = field(default_factory=wm.Capture)
     static_mask: np.ndarray = field(default_factory=lambda: np.zeros(wm.CHAINS, dtype=np.uint8))
     phase: int = 0
+    tp_enable: bool = False
+    ate_tp: int = 0
+
+    def tp_en(self):
+        """dom_tp_en through the session's captures: ATE_TP with TP_ENABLE set, otherwise 0."""
+        return self.ate_tp & wm.TP_MASK if self.tp_enable else 0
 
     def period(self):
         return MASK_LOAD_CYCLES + self.warmup + self.chain_len + self.k
@@ -307,10 +313,11 @@ class AteModel:
             self._cut = wtn_sim4.fast_cut(1)
         return self._cut
 
-    def capture(self, state, capture):
+    def capture(self, state, capture, tp_en=0):
         # the ate enter sets isolation and bypass as in lbist, and the x sources stay unknown
+        extra = {'tp_en': tp_en} if tp_en else {}
         return self.cut().capture(state[None], capture.pulses, capture.group_mask, capture.stagger,
-                                  iso=True, bypass=True, fn_in=None, mem_data=None, probe=None)[0]
+                                  iso=True, bypass=True, fn_in=None, mem_data=None, probe=None, **extra)[0]
 
     def run(self, config, period_si, words, before=None):
         """period_si[p]: warm-up and shift bytes of period p; words[p]: mask word of period p."""
@@ -328,7 +335,7 @@ class AteModel:
             state = loaded_cells(shifted, state)
             loaded.append(state)
             if period < config.patterns:
-                state = self.capture(state, config.capture)
+                state = self.capture(state, config.capture, config.tp_en())
         return AteResult(unload, ate_so, loaded)
 
 

@@ -30,10 +30,12 @@ def defect_cells(cut, defect):
     raise ValueError(f'defect {defect}')
 
 
-def capture_with_defect(cut, state, capture, defect, first=None):
+def capture_with_defect(cut, state, capture, defect, first=None, tp_en=None):
     """CutSim.capture with the testbench defect applied after every capture pulse of its group.
 
-    In launch-on-shift, state is the launch state and first the state before the launch.
+    In launch-on-shift, state is the launch state and first the state before the launch. With tp_en
+    the control points are driven and the dom_tp_obs samples are returned too, each taken before
+    the last pulse of its group as the block samples them.
     """
     state = cut._check_state(state)
     count = state.shape[0]
@@ -43,7 +45,10 @@ def capture_with_defect(cut, state, capture, defect, first=None):
     mdim = sim.mdim
 
     # primary inputs as in an lbist capture: isolated, bypassed, x sources unknown
-    inputs = cut._inputs(count, True, True, 0, 0, None)
+    inputs = cut._inputs(count, True, True, 0, 0, None, **({} if tp_en is None else {'tp_en': tp_en}))
+    if tp_en is not None:
+        obs_locs = cut._port_locs('dom_tp_obs', wm.TEST_POINTS)
+        samples = np.zeros((wm.TEST_POINTS, cut.patterns), dtype=np.uint8)
     cells = cut._load(sim, m, inputs, state)
     other = cut._to_bp(np.full((len(cut.other_s_locs), cut.patterns), cut_kyupy.X, dtype=np.uint8), m)
 
@@ -62,6 +67,11 @@ def capture_with_defect(cut, state, capture, defect, first=None):
         sim.c_prop()
         sim.c_to_s()
         captured = sim.s[1, cut.cell_s_locs, :mdim]
+        if tp_en is not None:
+            observed = cut._from_bp(sim.s[1, obs_locs, :mdim], m)
+            for group in groups:
+                span = slice(group * wm.TP_PER_GROUP, (group + 1) * wm.TP_PER_GROUP)
+                samples[span] = observed[span]
         for group in groups:
             span = slice(group * cut_kyupy.GROUP_CELLS, (group + 1) * cut_kyupy.GROUP_CELLS)
             cells[span] = captured[span]
@@ -80,7 +90,10 @@ def capture_with_defect(cut, state, capture, defect, first=None):
             latest = cells[source].copy()
 
     result = cut._from_bp(cells, m)[:, :count]
-    return result.T.reshape(count, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH).copy()
+    result = result.T.reshape(count, cut_kyupy.CHAINS, cut_kyupy.CHAIN_LENGTH).copy()
+    if tp_en is None:
+        return result
+    return result, samples[:, :count].T.copy()
 
 
 class DefectModel(wm.ResponseModel):
@@ -94,19 +107,22 @@ class DefectModel(wm.ResponseModel):
         super().__init__(cut, batch, scan)
         self.defect = defect
 
-    def _capture(self, loaded, capture):
-        cut = self.cut(loaded.shape[0])
-        out = np.empty_like(loaded)
-        for start in range(0, loaded.shape[0], cut.patterns):
-            part = loaded[start:start + cut.patterns]
-            out[start:start + part.shape[0]] = capture_with_defect(cut, part, capture, self.defect)
-        return out
+    def _defect_capture(self, cut, state, capture, first, tp_en):
+        out = np.empty_like(state)
+        samples = self._samples(tp_en, state.shape[0])
+        for start in range(0, state.shape[0], cut.patterns):
+            stop = min(start + cut.patterns, state.shape[0])
+            before = None if first is None else first[start:stop]
+            enables = None if tp_en is None else tp_en[start:stop]
+            result = capture_with_defect(cut, state[start:stop], capture, self.defect, before, enables)
+            if tp_en is None:
+                out[start:stop] = result
+            else:
+                out[start:stop], samples[start:stop] = result
+        return out, samples
 
-    def _los_capture(self, first, launched, capture):
-        cut = self.scan_cut(launched.shape[0])
-        out = np.empty_like(launched)
-        for start in range(0, launched.shape[0], cut.patterns):
-            stop = start + cut.patterns
-            out[start:stop] = capture_with_defect(cut, launched[start:stop], capture, self.defect,
-                                                  first[start:stop])
-        return out
+    def _capture(self, loaded, capture, tp_en=None):
+        return self._defect_capture(self.cut(loaded.shape[0]), loaded, capture, None, tp_en)
+
+    def _los_capture(self, first, launched, capture, tp_en=None):
+        return self._defect_capture(self.scan_cut(launched.shape[0]), launched, capture, first, tp_en)

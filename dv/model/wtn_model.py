@@ -18,6 +18,9 @@ MIN_PATS = 16
 MAX_PATS = 1024
 INTERVAL_PATS = 16
 
+# unknown value of the four-valued simulation
+X_VALUE = 2
+
 PRPG_TAPS = (63, 62, 60, 59)
 MISR_POLY = 0x1B
 
@@ -41,6 +44,20 @@ OTP_FINAL_WORD = 8
 OTP_INTERVAL_WORD = 16
 
 GROUP_MASK = (1 << GROUPS) - 1
+
+# test points: observation point k lies in group k // TP_PER_GROUP
+TEST_POINTS = 32
+TP_PER_GROUP = TEST_POINTS // GROUPS
+TP_MASK = (1 << TEST_POINTS) - 1
+
+# with CFG_TP.TP_ENABLE set the seed record carries tp_en and obs_mask before its CRC
+OTP_TP_EN_WORD = 7
+OTP_OBS_MASK_WORD = 8
+OTP_FINAL_WORD_TP = 10
+
+# words of a slice's seed and final signature records, read by the prefetch
+PREFETCH_WORDS = 11
+PREFETCH_WORDS_TP = 13
 
 MODE_SLICE = 0
 MODE_KEYON = 1
@@ -100,19 +117,26 @@ def tables():
             'prpg': raw['PRPG phase shifter'],
             'compactor': raw['Space compactor'],
             'decompressor': raw['Decompressor phase shifter'],
+            'observation': raw['Observation compactor'],
         }
         for key, value in _tables.items():
-            if value.shape != (CHAINS, 3) or value.min() < 0 or value.max() >= WIDTH:
+            rows = TEST_POINTS if key == 'observation' else CHAINS
+            if value.shape != (rows, 3) or value.min() < 0 or value.max() >= WIDTH:
                 raise ValueError(f'table {key} has shape {value.shape}')
     return _tables
 
 
-def compactor_matrix():
-    matrix = np.zeros((CHAINS, WIDTH), dtype=np.uint8)
-    for chain, inputs in enumerate(tables()['compactor']):
+def compactor_matrix(key='compactor'):
+    rows = tables()[key]
+    matrix = np.zeros((rows.shape[0], WIDTH), dtype=np.uint8)
+    for row, inputs in enumerate(rows):
         for bit in inputs:
-            matrix[chain, bit] ^= 1
+            matrix[row, bit] ^= 1
     return matrix
+
+
+def observation_matrix():
+    return compactor_matrix('observation')
 
 
 # prpg and phase shifter
@@ -154,7 +178,12 @@ def scan_in_stream(seed, count):
 # space compactor and misr
 
 def pack_words(bits):
-    packed = np.packbits(np.ascontiguousarray(bits, dtype=np.uint8), axis=-1, bitorder='little')
+    bits = np.ascontiguousarray(bits, dtype=np.uint8)
+    if bits.shape[-1] < WIDTH:
+        padded = np.zeros(bits.shape[:-1] + (WIDTH,), dtype=np.uint8)
+        padded[..., :bits.shape[-1]] = bits
+        bits = padded
+    packed = np.packbits(bits, axis=-1, bitorder='little')
     return packed.view('<u8')[..., 0]
 
 
@@ -163,6 +192,41 @@ def compact(unload, mask_bits):
     data = np.asarray(unload, dtype=np.uint8) & (1 - np.asarray(mask_bits, dtype=np.uint8))
     words = (data.astype(np.int32) @ compactor_matrix().astype(np.int32)) & 1
     return pack_words(words.astype(np.uint8))
+
+
+def value_bits(values, width):
+    values = np.asarray(values, dtype=np.uint64)
+    return ((values[..., None] >> np.arange(width, dtype=np.uint64)) & np.uint64(1)).astype(np.uint8)
+
+
+def group_points(groups):
+    """Observation points of the groups whose bits are set."""
+    return sum(((1 << TP_PER_GROUP) - 1) << (TP_PER_GROUP * group) for group in range(GROUPS) if (groups >> group) & 1)
+
+
+def observation_registers(samples, obs_mask, group_mask=0):
+    """O_w of every pattern from dom_tp_obs samples [patterns, 32] of 0, 1 or X; masked points and the
+    points of groups without a capture pulse read 0.
+
+    Returns the registers as ints and the unknown bits of each, which an unmasked X leaves set.
+    """
+    samples = np.asarray(samples, dtype=np.uint8)
+    keep = 1 - value_bits(obs_mask | group_points(group_mask), TEST_POINTS)
+    known = (samples == 1) & (keep == 1)
+    unknown = (samples == X_VALUE) & (keep == 1)
+    return pack_words(known.astype(np.uint8)), pack_words(unknown.astype(np.uint8))
+
+
+def observation_words(registers):
+    """MISR input B of every observation register: B[k] is the XOR of O[p] over the points p whose row holds k."""
+    bits = value_bits(registers, TEST_POINTS).astype(np.int32)
+    return pack_words(((bits @ observation_matrix().astype(np.int32)) & 1).astype(np.uint8))
+
+
+def observation_unknown(unknown):
+    """MISR inputs reached by the unknown bits of each observation register."""
+    bits = value_bits(unknown, TEST_POINTS).astype(np.int32)
+    return pack_words(((bits @ observation_matrix().astype(np.int32)) > 0).astype(np.uint8))
 
 
 def misr_step(signature, data):
@@ -205,9 +269,16 @@ def mask_value(mask_bits):
     return sum(1 << chain for chain in range(CHAINS) if mask_bits[chain])
 
 
-def seed_record(seed, mask_bits):
+def seed_record(seed, mask_bits, tp=None):
+    """Seed record words; tp = (tp_en, obs_mask) gives the 10-word record of TP_ENABLE set."""
     data = split64(seed) + mask_words(mask_bits)
+    if tp is not None:
+        data += [tp[0] & TP_MASK, tp[1] & TP_MASK]
     return data + [crc32_words(data)]
+
+
+def final_word(tp=None):
+    return OTP_FINAL_WORD if tp is None else OTP_FINAL_WORD_TP
 
 
 def signature_record(signature):
@@ -215,13 +286,13 @@ def signature_record(signature):
     return data + [crc32_words(data)]
 
 
-def record_set(seed, mask_bits, final, intervals):
-    """Word offset -> value for one slice's record set."""
+def record_set(seed, mask_bits, final, intervals, tp=None):
+    """Word offset -> value for one slice's record set; tp = (tp_en, obs_mask) with TP_ENABLE set."""
     words = {}
-    for offset, value in enumerate(seed_record(seed, mask_bits)):
+    for offset, value in enumerate(seed_record(seed, mask_bits, tp)):
         words[OTP_SEED_WORD + offset] = value
     for offset, value in enumerate(signature_record(final)):
-        words[OTP_FINAL_WORD + offset] = value
+        words[final_word(tp) + offset] = value
     for index, signature in enumerate(intervals):
         for offset, value in enumerate(signature_record(signature)):
             words[OTP_INTERVAL_WORD + 3 * index + offset] = value
@@ -300,6 +371,8 @@ class Config:
     pready_timeout: int = 16
     diag_enable: bool = False
     phase: int = 0
+    tp_enable: bool = False
+    ate_tp: int = 0
 
     def register_words(self):
         session = ((self.mode & 3) | (int(self.stop_on_fail) << 2) | ((self.slices & 0x3F) << 4)
@@ -322,6 +395,8 @@ class Config:
             'cfg_otp': otp,
             'cfg_diag': int(self.diag_enable),
             'cfg_shift': self.phase & GROUP_MASK,
+            'cfg_tp': int(self.tp_enable),
+            'ate_tp': self.ate_tp & TP_MASK,
         }
 
 
@@ -334,6 +409,8 @@ REGISTER_OFFSETS = {
     'cfg_otp': 0x018,
     'cfg_diag': 0x01C,
     'cfg_shift': 0x058,
+    'cfg_tp': 0x05C,
+    'ate_tp': 0x094,
 }
 
 
@@ -350,8 +427,12 @@ def slice_length(config):
     return (config.pats + 1) * config.chain_len + config.pats * config.capture.window() + K_SLICE
 
 
+def prefetch_words(config):
+    return PREFETCH_WORDS_TP if config.tp_enable else PREFETCH_WORDS
+
+
 def record_budget(config):
-    return (config.otp_retries + 1) * 11 * (config.pready_timeout + 2) + 16
+    return (config.otp_retries + 1) * prefetch_words(config) * (config.pready_timeout + 2) + 16
 
 
 def interval_budget(config):
@@ -436,6 +517,12 @@ class XError(Exception):
     pass
 
 
+class ObservationXError(XError):
+    def __init__(self, message, points):
+        super().__init__(message)
+        self.points = points
+
+
 class ModelError(Exception):
     pass
 
@@ -446,6 +533,15 @@ class SliceResult:
     intervals: list
     final_state: np.ndarray
     unload: np.ndarray = None
+    observations: np.ndarray = None
+    samples: np.ndarray = None
+
+
+def slice_spec(spec):
+    """(seed, mask_bits, tp_en, obs_mask) of a slice given as (seed, mask_bits) or with its test-point words."""
+    if len(spec) == 2:
+        return spec[0], spec[1], 0, 0
+    return tuple(spec)
 
 
 def shifted(state, bits):
@@ -455,6 +551,22 @@ def shifted(state, bits):
     out[:, count:] = state[:, :MAX_CHAIN_LEN - count]
     out[:, :count] = bits[::-1].T
     return out
+
+
+def checked_registers(samples, obs_mask, group_mask, label=''):
+    registers, unknown = observation_registers(samples, obs_mask, group_mask)
+    if unknown.any():
+        points = sorted({int(point) for point in np.nonzero(value_bits(unknown, TEST_POINTS))[1]})
+        raise ObservationXError(f'{label}X reaches the MISR through unmasked observation points {points}', points)
+    return registers
+
+
+def misr_words(unload, mask_bits, length, registers=None):
+    """MISR input of every unloading shift; O_w joins the first shift of window w+1."""
+    words = compact(np.where(unload == X_VALUE, 0, unload), mask_bits)
+    if registers is not None:
+        words[::length] ^= observation_words(registers)
+    return words
 
 
 class ResponseModel:
@@ -505,34 +617,59 @@ class ResponseModel:
         import cut_kyupy
         return tuple(cut_kyupy.X_CHAINS)
 
-    def _capture(self, loaded, capture):
+    @staticmethod
+    def _tp_args(tp_en, start, stop):
+        # With TP_ENABLE clear the netlist is called exactly as before test points existed.
+        if tp_en is None:
+            return {}
+        return {'tp_en': tp_en[start:stop], 'observe': True}
+
+    @staticmethod
+    def _samples(tp_en, count):
+        return None if tp_en is None else np.empty((count, TEST_POINTS), dtype=np.uint8)
+
+    def _capture(self, loaded, capture, tp_en=None):
+        """Responses of the loaded states and, with tp_en per pattern, the dom_tp_obs samples."""
         cut = self.cut(loaded.shape[0])
         out = np.empty_like(loaded)
+        samples = self._samples(tp_en, loaded.shape[0])
         for start in range(0, loaded.shape[0], cut.patterns):
             part = loaded[start:start + cut.patterns]
-            out[start:start + part.shape[0]] = cut.capture(
-                part, capture.pulses, capture.group_mask, capture.stagger,
-                iso=True, bypass=True, fn_in=None, mem_data=None, probe=None)
-        return out
+            stop = start + part.shape[0]
+            result = cut.capture(part, capture.pulses, capture.group_mask, capture.stagger,
+                                 iso=True, bypass=True, fn_in=None, mem_data=None, probe=None,
+                                 **self._tp_args(tp_en, start, stop))
+            if tp_en is None:
+                out[start:stop] = result
+            else:
+                out[start:stop], samples[start:stop] = result
+        return out, samples
 
-    def _launch(self, first, scan_in):
+    def _launch(self, first, scan_in, tp_en=None):
         """Launch state: the last shift of a load window on the scan netlist, dom_se = 1."""
         cut = self.scan_cut(first.shape[0])
         out = np.empty_like(first)
         for start in range(0, first.shape[0], cut.patterns):
-            stop = start + cut.patterns
-            out[start:stop] = cut.shift(first[start:stop], scan_in[start:stop])
+            stop = min(start + cut.patterns, first.shape[0])
+            extra = {} if tp_en is None else {'tp_en': tp_en[start:stop]}
+            out[start:stop] = cut.shift(first[start:stop], scan_in[start:stop], **extra)
         return out
 
-    def _los_capture(self, first, launched, capture):
+    def _los_capture(self, first, launched, capture, tp_en=None):
         """Response one edge after the launch, dom_se = 0, one pulse on every unmasked group."""
         cut = self.scan_cut(launched.shape[0])
         out = np.empty_like(launched)
+        samples = self._samples(tp_en, launched.shape[0])
         for start in range(0, launched.shape[0], cut.patterns):
             part = launched[start:start + cut.patterns]
-            out[start:start + part.shape[0]] = cut.clock(part, capture.schedule(), iso=True, bypass=True,
-                                                         fn_in=None, mem_data=None, probe=None)
-        return out
+            stop = start + part.shape[0]
+            result = cut.clock(part, capture.schedule(), iso=True, bypass=True, fn_in=None, mem_data=None,
+                               probe=None, **self._tp_args(tp_en, start, stop))
+            if tp_en is None:
+                out[start:stop] = result
+            else:
+                out[start:stop], samples[start:stop] = result
+        return out, samples
 
     @staticmethod
     def _check_launch(launched, loaded):
@@ -542,7 +679,7 @@ class ResponseModel:
         raise ModelError(f'pattern {pattern}, chain {chain}, cell {cell}: the scan-path shift '
                          f'gives {launched[pattern, chain, cell]}, the scan-in stream {loaded[pattern, chain, cell]}')
 
-    def _los_full_length(self, loaded, last_shifts, befores, capture):
+    def _los_full_length(self, loaded, last_shifts, befores, capture, tp_en=None):
         """Responses of fully reloaded patterns; befores maps the first pattern of a slice to its start state."""
         # Before the launch a chain's last cell holds the previous response's first cell. The first
         # launch runs with that cell at X, and a launch state equal to the stream shows that it does
@@ -551,60 +688,66 @@ class ResponseModel:
         first = np.empty_like(loaded)
         first[:, :, :-1] = loaded[:, :, 1:]
         first[:, :, -1] = 2
-        launched = self._launch(first, last_shifts)
+        launched = self._launch(first, last_shifts, tp_en)
         self._check_launch(launched, loaded)
-        captured = self._los_capture(first, launched, capture)
+        captured, samples = self._los_capture(first, launched, capture, tp_en)
 
         first[1:, :, -1] = captured[:-1, :, 0]
         for pattern, state in befores.items():
             first[pattern, :, -1] = state[:, 0]
-        launched = self._launch(first, last_shifts)
+        launched = self._launch(first, last_shifts, tp_en)
         self._check_launch(launched, loaded)
         if self.reads_first:
-            captured = self._los_capture(first, launched, capture)
-        return captured
+            captured, samples = self._los_capture(first, launched, capture, tp_en)
+        return captured, samples
 
     def loaded_states(self, stream, pats, chain_len):
         """Scan state after every load window for chain_len = MAX_CHAIN_LEN (no carried tail)."""
         windows = stream[:pats * chain_len].reshape(pats, chain_len, CHAINS)
         return np.ascontiguousarray(windows[:, ::-1, :].transpose(0, 2, 1))
 
-    def run_slice(self, seed, mask_bits, config, before):
+    def run_slice(self, seed, mask_bits, config, before, tp_en=0, obs_mask=0):
         """Signature, interval signatures and end state of one slice started from state 'before'."""
         pats = config.pats
         length = config.chain_len
         launch = config.capture.launch
         stream = scan_in_stream(seed, (pats + 1) * length)
         mask_bits = np.asarray(mask_bits, dtype=np.uint8)
+        enables = np.full(pats, tp_en, dtype=np.int64) if config.tp_enable else None
 
         if length == MAX_CHAIN_LEN:
             loaded = self.loaded_states(stream, pats, length)
             if launch:
                 last_shifts = stream[length - 1:pats * length:length]
-                captured = self._los_full_length(loaded, last_shifts, {0: before}, config.capture)
+                captured, samples = self._los_full_length(loaded, last_shifts, {0: before}, config.capture, enables)
             else:
-                captured = self._capture(loaded, config.capture)
+                captured, samples = self._capture(loaded, config.capture, enables)
         else:
             captured = np.empty((pats, CHAINS, MAX_CHAIN_LEN), dtype=np.uint8)
+            samples = self._samples(enables, pats)
             firsts = np.empty_like(captured) if launch else None
             loads = np.empty_like(captured) if launch else None
             state = before
             for pattern in range(pats):
                 window = stream[pattern * length:(pattern + 1) * length]
                 loaded = shifted(state, window)[None]
+                one = None if enables is None else enables[pattern:pattern + 1]
                 if launch:
                     first = shifted(state, window[:-1])[None]
                     firsts[pattern], loads[pattern] = first[0], loaded[0]
-                    state = self._los_capture(first, loaded, config.capture)[0]
+                    response, sample = self._los_capture(first, loaded, config.capture, one)
                 else:
-                    state = self._capture(loaded, config.capture)[0]
+                    response, sample = self._capture(loaded, config.capture, one)
+                state = response[0]
                 captured[pattern] = state
+                if samples is not None:
+                    samples[pattern] = sample[0]
 
             # With chain tails each launch waits for the previous response, so the patterns are
             # captured from the stream's load and their launch shifts run together afterwards.
             # A launch state that differs from that load raises.
             if launch:
-                launched = self._launch(firsts, stream[length - 1:pats * length:length])
+                launched = self._launch(firsts, stream[length - 1:pats * length:length], enables)
                 self._check_launch(launched, loads)
 
         # unload of pattern p in window p+1, tail cell first
@@ -616,22 +759,25 @@ class ResponseModel:
             chains = np.nonzero(unload == 2)[1]
             bad = sorted({int(chain) for chain in chains if not mask_bits[chain]})
             raise XError(f'X reaches the unload of unmasked chains {bad}')
-        words = compact(np.where(unload == 2, 0, unload), mask_bits)
+        registers = None if samples is None else checked_registers(samples, obs_mask, config.capture.group_mask)
+        words = misr_words(unload, mask_bits, length, registers)
         signature, intervals = misr_run(0, words, every=INTERVAL_PATS * length)
 
         end = np.empty((CHAINS, MAX_CHAIN_LEN), dtype=np.uint8)
         end[:, length:] = captured[-1][:, :MAX_CHAIN_LEN - length]
         end[:, :length] = stream[pats * length:][::-1].T
-        return SliceResult(signature, intervals, end, unload)
+        return SliceResult(signature, intervals, end, unload, registers, samples)
 
     def run_session(self, slices, config, before=None, keep_unload=False):
-        """Slices given as (seed, mask_bits); a KEYON session runs them back to back."""
+        """Slices given as (seed, mask_bits) or (seed, mask_bits, tp_en, obs_mask); a KEYON session runs
+        them back to back. The test-point words count only with config.tp_enable."""
         state = self.reset_state() if before is None else before
         results = []
+        slices = [slice_spec(spec) for spec in slices]
         if config.chain_len == MAX_CHAIN_LEN and len(slices) > 1:
             return self._run_full_length(slices, config, state, keep_unload)
-        for seed, mask_bits in slices:
-            result = self.run_slice(seed, mask_bits, config, state)
+        for seed, mask_bits, tp_en, obs_mask in slices:
+            result = self.run_slice(seed, mask_bits, config, state, tp_en, obs_mask)
             if not keep_unload:
                 result.unload = None
             results.append(result)
@@ -642,26 +788,34 @@ class ResponseModel:
         # chains are fully reloaded every window, so the slices are independent and batched together
         pats = config.pats
         length = config.chain_len
-        streams = [scan_in_stream(seed, (pats + 1) * length) for seed, _ in slices]
+        streams = [scan_in_stream(seed, (pats + 1) * length) for seed, *_ in slices]
         loaded = np.concatenate([self.loaded_states(stream, pats, length) for stream in streams])
+        enables = None
+        if config.tp_enable:
+            enables = np.repeat(np.array([spec[2] for spec in slices], dtype=np.int64), pats)
         if config.capture.launch:
             last_shifts = np.concatenate([stream[length - 1:pats * length:length] for stream in streams])
             befores = {0: before}
             for index in range(1, len(slices)):
                 befores[index * pats] = streams[index - 1][pats * length:][::-1].T
-            captured = self._los_full_length(loaded, last_shifts, befores, config.capture)
+            captured, samples = self._los_full_length(loaded, last_shifts, befores, config.capture, enables)
         else:
-            captured = self._capture(loaded, config.capture)
+            captured, samples = self._capture(loaded, config.capture, enables)
         results = []
-        for index, (seed, mask_bits) in enumerate(slices):
+        for index, (seed, mask_bits, tp_en, obs_mask) in enumerate(slices):
             part = captured[index * pats:(index + 1) * pats]
             mask_bits = np.asarray(mask_bits, dtype=np.uint8)
             unload = part[:, :, ::-1].transpose(0, 2, 1).reshape(pats * length, CHAINS)
             if (unload[:, mask_bits == 0] == 2).any():
                 chains = sorted({int(chain) for chain in np.nonzero(unload == 2)[1] if not mask_bits[chain]})
                 raise XError(f'slice {index}: X reaches the unload of unmasked chains {chains}')
-            words = compact(np.where(unload == 2, 0, unload), mask_bits)
+            registers = None
+            part_samples = None if samples is None else samples[index * pats:(index + 1) * pats]
+            if samples is not None:
+                registers = checked_registers(part_samples, obs_mask, config.capture.group_mask, f'slice {index}: ')
+            words = misr_words(unload, mask_bits, length, registers)
             signature, intervals = misr_run(0, words, every=INTERVAL_PATS * length)
             end = streams[index][pats * length:][::-1].T.copy()
-            results.append(SliceResult(signature, intervals, end, unload if keep_unload else None))
+            results.append(SliceResult(signature, intervals, end, unload if keep_unload else None, registers,
+                                       part_samples))
         return results

@@ -3,6 +3,7 @@ import numpy as np
 from kyupy import sim
 
 import cut_kyupy
+import wtn_model as wm
 
 # kyupy runs its four-valued c_prop in the interpreter (seconds per clock on the core under
 # test), so the same operations on the same bit-parallel planes are compiled here. The gate
@@ -206,3 +207,49 @@ def fast_scan(patterns, netlist=cut_kyupy.SCAN_NETLIST):
     cut = cut_kyupy.ScanSim(netlist, patterns=patterns)
     compile_sim(cut._sim(4))
     return cut
+
+
+# four-valued misr: value and unknown planes of the signature
+
+def misr4_run(words, unknown, every=None):
+    """MISR over words with the unknown bits of each; an unknown input makes its bit unknown, and
+    an unknown bit 63 makes the feedback bits unknown. Returns value, unknown and the pair after
+    every 'every' steps. Unknown bits read 0 in the value."""
+    value = 0
+    spread = 0
+    snapshots = []
+    for count, (data, data_x) in enumerate(zip(np.asarray(words, dtype=np.uint64).tolist(),
+                                               np.asarray(unknown, dtype=np.uint64).tolist()), 1):
+        top, top_x = value >> 63, spread >> 63
+        value = ((value << 1) & wm.WORD_MASK) ^ data ^ (wm.MISR_POLY if top else 0)
+        spread = ((spread << 1) & wm.WORD_MASK) | data_x | (wm.MISR_POLY if top_x else 0)
+        value &= ~spread
+        if every and count % every == 0:
+            snapshots.append((value, spread))
+    return value, spread, snapshots
+
+
+def observation4(samples, obs_mask, group_mask=0):
+    """MISR inputs B of every pattern and their unknown bits, from dom_tp_obs samples of 0, 1 or X."""
+    registers, unknown = wm.observation_registers(samples, obs_mask, group_mask)
+    return wm.observation_words(registers), wm.observation_unknown(unknown)
+
+
+def slice_misr4(unload, mask_bits, length, samples=None, obs_mask=0, group_mask=0, every=None):
+    """misr4_run over a slice's unload [shifts, CHAINS] and its observation samples [patterns, 32],
+    X included on both."""
+    unload = np.asarray(unload, dtype=np.uint8)
+    mask_bits = np.asarray(mask_bits, dtype=np.uint8)
+    words = wm.compact(np.where(unload == wm.X_VALUE, 0, unload), mask_bits)
+    unknown = _reach((unload == wm.X_VALUE) & (mask_bits == 0))
+    if samples is not None:
+        data, data_x = observation4(samples, obs_mask, group_mask)
+        words[::length] ^= data
+        unknown[::length] |= data_x
+    return misr4_run(words, unknown, every)
+
+
+def _reach(live):
+    """MISR inputs reached by the unknown chains of each shift."""
+    matrix = wm.compactor_matrix().astype(np.int32)
+    return wm.pack_words(((live.astype(np.int32) @ matrix) > 0).astype(np.uint8))
