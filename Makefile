@@ -107,13 +107,14 @@ test-unit-tap:
 test-top: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	dv/run_top.sh
 
-# more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20 LOS_SEEDS=40
+# more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20 LOS_SEEDS=40 TP_SEEDS=40
 SEEDS ?= 20
 ATE_SEEDS ?= 8
 LOS_SEEDS ?= 8
 PHASE_SEEDS ?= 8
+TP_SEEDS ?= 8
 test-top-random: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
-	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) RANDOM_LOS_SEEDS=$(LOS_SEEDS) RANDOM_PHASE_SEEDS=$(PHASE_SEEDS) dv/run_top.sh random
+	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) RANDOM_LOS_SEEDS=$(LOS_SEEDS) RANDOM_PHASE_SEEDS=$(PHASE_SEEDS) RANDOM_TP_SEEDS=$(TP_SEEDS) dv/run_top.sh random
 
 # line, branch and cover-point figures of the last test-top and test-unit runs
 coverage:

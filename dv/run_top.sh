@@ -60,9 +60,10 @@ case_arg() {
 # ATE cases: the stream and configuration of an ATE session from the reference model
 ate_case() {
   local name=$1
+  local plusarg=${2:-ate_case}
   [[ -f dv/tests/cases/$name.json && -f dv/model/gen_ate_case.py ]] || return 0
   echo "ate $name" >>"$CASE_KINDS"
-  echo "+ate_case=$CASES/$name"
+  echo "+$plusarg=$CASES/$name"
 }
 
 # generates the stale cases of one kind, each under a lock of its own, so that
@@ -78,6 +79,7 @@ generate_cases() {
     random_ate) file=random_ate.txt generator=(python3 dv/model/gen_random_case.py --ate --out "$CASES") ;;
     random_los) file=random.txt generator=(python3 dv/model/gen_random_case.py --los --out "$CASES") ;;
     random_phase) file=random.txt generator=(python3 dv/model/gen_random_case.py --phase --out "$CASES") ;;
+    random_tp) file=random.txt generator=(python3 dv/model/gen_random_case.py --tp --out "$CASES") ;;
   esac
   mkdir -p "$CASES/locks"
   for name in "$@"; do
@@ -157,6 +159,11 @@ PHASE_SLICE_CASES=$(case_list phase_slice phase_slice_0 phase_slice_5 phase_slic
 PHASE_CASES=$(case_list phase phase_stagger_5 phase_mask_a phase_chain_len_1_f phase_keyon_4_3)
 PHASE_SWEEP_CASES="$(case_arg case phase_sweep_5) $(case_arg case2 phase_sweep_chain_len_1_f)"
 PHASE_DIAG_CASES="$(case_arg case diag_stuck) $(case_arg case2 diag_slow)"
+TP_KEYON_CASE=$(case_arg case tp_keyon_32)
+TP_RELEASE_CASES="$(case_arg case run_slice_7) $(case_arg case2 keyon_4_short_chain)"
+TP_OBS_CASES="$(case_arg case tp_obs) $(case_arg case2 tp_obs_group_mask)"
+TP_ATE_CASES="$(ate_case tp_ate) $(ate_case ate_basic ate_case2)"
+TP_DIAG_CASES="$(case_arg case tp_diag_stuck) $(case_arg case2 diag_stuck)"
 PHASE_REFUSED_CASES="$(case_list phase_refused $(find dv/tests/cases -name 'refused_phase_*.json' -printf '%f\n' | sed 's/\.json$//' | sort)) $(ate_case ate_basic)"
 
 # name, seed and plusargs of every test
@@ -250,15 +257,27 @@ TESTS=(
   "phase_reset_1 110 $PHASE_SWEEP_CASES +phase_reset_cycles=1"
   "phase_diag 108 $PHASE_DIAG_CASES"
   "phase_refused 109 $PHASE_REFUSED_CASES"
+  "tp_keyon 111 $TP_KEYON_CASE"
+  "tp_keyon_los 112 $(case_arg case tp_los_keyon_32)"
+  "tp_keyon_5 113 $TP_KEYON_CASE"
+  "tp_release 114 $TP_RELEASE_CASES"
+  "tp_obs 115 $TP_OBS_CASES"
+  "tp_abort 116"
+  "tp_reset 117"
+  "tp_ate 118 $TP_ATE_CASES"
+  "tp_budget 119 $(case_arg case tp_budget_718)"
+  "tp_otp 120 $(case_arg case tp_otp)"
+  "tp_diag 121 $TP_DIAG_CASES"
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
-# RANDOM_SEEDS, RANDOM_ATE_SEEDS, RANDOM_LOS_SEEDS and RANDOM_PHASE_SEEDS set how many, and the
+# RANDOM_SEEDS, RANDOM_ATE_SEEDS, RANDOM_LOS_SEEDS, RANDOM_PHASE_SEEDS and RANDOM_TP_SEEDS set how many, and the
 # argument 'random' selects all of them
 RANDOM_SEEDS=${RANDOM_SEEDS:-20}
 RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-8}
 RANDOM_LOS_SEEDS=${RANDOM_LOS_SEEDS:-8}
 RANDOM_PHASE_SEEDS=${RANDOM_PHASE_SEEDS:-8}
+RANDOM_TP_SEEDS=${RANDOM_TP_SEEDS:-8}
 random_tests() {
   local kind=$1
   local count=$2
@@ -274,6 +293,7 @@ random_tests lbist "$RANDOM_SEEDS"
 random_tests ate "$RANDOM_ATE_SEEDS"
 random_tests los "$RANDOM_LOS_SEEDS"
 random_tests phase "$RANDOM_PHASE_SEEDS"
+random_tests tp "$RANDOM_TP_SEEDS"
 
 run_one() {
   local name=$1
@@ -330,8 +350,10 @@ for name in "${SELECTED[@]}"; do
 done
 
 # longest cases and tests, started first, and random seeds per generator call
-SLOW_CASES="keyon_32 los_keyon_32 diag_keyon diag_stuck los_diag_stuck los_diag_slow capture_stagger_max"
-SLOW_TESTS="diag_keyon keyon los_keyon phase_keyon_5 phase_keyon_a phase_keyon_3 phase_keyon_f same_slice"
+SLOW_CASES="keyon_32 los_keyon_32 tp_keyon_32 tp_los_keyon_32 diag_keyon diag_stuck los_diag_stuck los_diag_slow"
+SLOW_CASES+=" capture_stagger_max"
+SLOW_TESTS="diag_keyon keyon los_keyon tp_keyon tp_keyon_los tp_keyon_5 phase_keyon_5 phase_keyon_a phase_keyon_3"
+SLOW_TESTS+=" phase_keyon_f same_slice"
 SLOW_TESTS+=" diag_long diag_defects los_diag phase_diag ate_end_stop net_diag_read ate_end_abort"
 RANDOM_GROUP=4
 
@@ -349,7 +371,7 @@ for entry in "${LIST[@]}"; do
 done
 : >"$BUILD/logs/case_times.txt"
 {
-  for kind in random_lbist random_ate random_los random_phase; do
+  for kind in random_lbist random_ate random_los random_phase random_tp; do
     for name in "${!NEEDED[@]}"; do
       [[ ${KIND[$name]:-} == "$kind" ]] && echo "$name"
     done | sort -t_ -k3 -n | xargs -r -n "$RANDOM_GROUP" echo "$kind"

@@ -61,6 +61,12 @@ if stale "$phase_dir/expect.txt" dv/gl/gl_phase.json; then
     fail "staggered-shift model case failed, see $work/phase_case.log"
 fi
 
+tp_dir=$work/tp_case
+if stale "$tp_dir/expect.txt" dv/gl/gl_tp.json; then
+  python3 dv/model/gen_case.py dv/gl/gl_tp.json "$tp_dir" >"$work/tp_case.log" 2>&1 ||
+    fail "test-point model case failed, see $work/tp_case.log"
+fi
+
 ate_dir=$work/ate_case
 if stale "$ate_dir/ate_stream.txt" dv/gl/gl_ate.json; then
   python3 dv/model/gen_ate_case.py dv/gl/gl_ate.json "$ate_dir" >"$work/ate_case.log" 2>&1 ||
@@ -82,5 +88,5 @@ if grep -Ei 'port .* (expects|got)|padding|pruning' "$work/build.log"; then
 fi
 
 vvp -n "$work/wtn_gl_tb.vvp" "+case=$case_dir" "+ate_case=$ate_dir" "+los_case=$los_dir" \
-  "+phase_case=$phase_dir" | tee "$work/run.log"
+  "+phase_case=$phase_dir" "+tp_case=$tp_dir" | tee "$work/run.log"
 grep -q '^[0-9]* passed, 0 failed$' "$work/run.log"

@@ -8,6 +8,7 @@ module wtn_gl_tb;
   localparam int unsigned NUM_CHAINS = 160;
   localparam int unsigned NUM_GROUPS = 4;
   localparam int unsigned ATE_CHANNELS = 8;
+  localparam int unsigned NUM_TP = 32;
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG_CAPTURE = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h020;
@@ -136,6 +137,8 @@ module wtn_gl_tb;
   wire dom_iso_en;
   wire dom_hold_en;
   wire dom_mem_bypass;
+  wire [NUM_TP-1:0] dom_tp_en;
+  wire [NUM_TP-1:0] dom_tp_obs;
   wire [ATE_CHANNELS-1:0] ate_so;
   wire fault_det;
   wire fault_inf;
@@ -185,6 +188,8 @@ module wtn_gl_tb;
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (dom_hold_en),
       .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     (dom_tp_en),
+      .dom_tp_obs    (dom_tp_obs),
       .ate_si        (ate_si),
       .ate_so        (ate_so),
       .fault_det     (fault_det),
@@ -211,6 +216,17 @@ module wtn_gl_tb;
   wire cut_iso_en;
   wire cut_hold_en;
   wire cut_mem_bypass;
+  wire [NUM_TP-1:0] cut_tp_en;
+  wire [NUM_TP-1:0] cut_tp_obs;
+
+  // Observation points in x_points carry a real unknown into the block instead of the core
+  // under test's net. Every point is unknown outside the test-point session, where TP_ENABLE
+  // is clear and no point may reach the MISR, and the masked points are unknown in it.
+  logic [NUM_TP-1:0] x_points = '1;
+  wire [NUM_TP-1:0] obs_driven;
+  for (genvar k = 0; k < NUM_TP; k++) begin : g_obs
+    assign obs_driven[k] = x_points[k] ? 1'bx : cut_tp_obs[k];
+  end
 
   assign #(WIRE_DELAY) cut_si = dom_si;
   assign #(WIRE_DELAY) dom_so = cut_so;
@@ -220,6 +236,8 @@ module wtn_gl_tb;
   assign #(WIRE_DELAY) cut_iso_en = dom_iso_en;
   assign #(WIRE_DELAY) cut_hold_en = dom_hold_en;
   assign #(WIRE_DELAY) cut_mem_bypass = dom_mem_bypass;
+  assign #(WIRE_DELAY) cut_tp_en = dom_tp_en;
+  assign #(WIRE_DELAY) dom_tp_obs = obs_driven;
 
   cut_top u_cut (
       .dom_clk       (dom_clk),
@@ -231,6 +249,8 @@ module wtn_gl_tb;
       .dom_iso_en    (cut_iso_en),
       .dom_hold_en   (cut_hold_en),
       .dom_mem_bypass(cut_mem_bypass),
+      .dom_tp_en     (cut_tp_en),
+      .dom_tp_obs    (cut_tp_obs),
       .fn_in         ({FN_IN_WIDTH{1'b0}}),
       .fn_out        (fn_out),
       .x_mem_data    ({WEIGHT_WIDTH{1'b0}}),
@@ -263,11 +283,19 @@ module wtn_gl_tb;
     if (!qaccept_n && qreq_high_cycles == 3) qaccept_n <= 1'b1;
   end
 
-  // port count of a session: edges from qaccept_n falling to qreq_n rising, edge E excluded
+  // port count of a session: edges from qaccept_n falling to qreq_n rising, edge E excluded,
+  // and the edges at which dom_tp_en carries the slice's enables or another nonzero value
+  bit tp_session = 1'b0;
+  logic [31:0] model_tp_en;
+  logic [31:0] model_obs_mask;
   int unsigned port_edges = 0;
+  int unsigned tp_en_edges = 0;
+  int unsigned tp_en_other = 0;
   always @(posedge clk_sys) begin
     #1;
     if (qaccept_n === 1'b0 && qreq_n === 1'b0) port_edges++;
+    if (tp_session && dom_tp_en === model_tp_en) tp_en_edges++;
+    else if (tp_session && dom_tp_en !== '0) tp_en_other++;
   end
 
   // control outputs
@@ -337,6 +365,24 @@ module wtn_gl_tb;
     if (index == 1) return "fault_inf";
     return "irq";
   endfunction
+
+  // dom_tp_en is known whenever the controls are watched, and 0 outside the test-point session
+  int unsigned tp_en_unknown = 0;
+  int unsigned tp_en_set = 0;
+
+  always @(posedge clk_sys) begin
+    #1;
+    if (watching) begin
+      if ($isunknown(dom_tp_en)) begin
+        if (tp_en_unknown == 0) $display("unknown: dom_tp_en is %b first at %0t, %s", dom_tp_en, $time, phase);
+        tp_en_unknown++;
+      end else if (dom_tp_en != '0) begin
+        if (!tp_session && tp_en_set == 0) $display("dom_tp_en 0x%08h at %0t outside the test-point session",
+                                                    dom_tp_en, $time);
+        if (!tp_session) tp_en_set++;
+      end
+    end
+  end
 
   always @(clk_sys) begin
     #1;
@@ -445,6 +491,7 @@ module wtn_gl_tb;
     check("reset faults", {fault_det, fault_inf, irq} === 3'b000);
     check("reset ate_so", ate_so === '0);
     check("reset tdo_en", tdo_en === 1'b0);
+    check("reset dom_tp_en", dom_tp_en === '0);
     @(posedge clk_sys);
     #1;
     check("reset dom_clk high", dom_clk === {NUM_GROUPS{1'b1}});
@@ -512,7 +559,20 @@ module wtn_gl_tb;
     end else begin
       check("no +phase_case given: the staggered-shift session did not run", 1'b0);
     end
+    next_phase("test-point session");
+
+    if ($value$plusargs("tp_case=%s", case_dir)) begin
+      apb_write(ADDR_IRQ_STATUS, 32'h7, read_error);
+      check("IRQ_STATUS cleared", !read_error && irq === 1'b0);
+      tp_session = 1'b1;
+      run_slice_case();
+      tp_session = 1'b0;
+    end else begin
+      check("no +tp_case given: the test-point session did not run", 1'b0);
+    end
     settle(KNOWN_CYCLES);
+    check($sformatf("dom_tp_en known, %0d samples unknown", tp_en_unknown), tp_en_unknown == 0);
+    check($sformatf("dom_tp_en 0 outside the test-point session, %0d samples set", tp_en_set), tp_en_set == 0);
     next_phase("end");
     watching = 1'b0;
 
@@ -760,6 +820,8 @@ module wtn_gl_tb;
       else if (key == "cmd") model_cmd = value[31:0];
       else if (key == "pass") model_pass = value[0];
       else if (key == "fail_map") model_fail_map = value[31:0];
+      else if (key == "tp_en") model_tp_en = value[31:0];
+      else if (key == "obs_mask") model_obs_mask = value[31:0];
     end
     $fclose(file);
   endtask
@@ -776,9 +838,16 @@ module wtn_gl_tb;
     model_predict = 'x;
     model_signature = 'x;
     model_fail_map = 'x;
+    model_tp_en = 'x;
+    model_obs_mask = 'x;
     $readmemh({case_dir, "/otp.hex"}, otp_image);
     read_model({case_dir, "/expect.txt"});
     read_model({case_dir, "/model.txt"});
+    if (tp_session) begin
+      check("test-point words of the case read", !$isunknown({model_tp_en, model_obs_mask}));
+      check("case leaves points observed", model_obs_mask !== '1);
+      x_points = model_obs_mask;
+    end
     check("case read", model_lines > 0 && case_reg_addr.size() > 0 && !$isunknown(model_cmd)
                            && !$isunknown(model_predict) && !$isunknown(model_signature));
 
@@ -791,6 +860,8 @@ module wtn_gl_tb;
     apb_write(ADDR_IRQ_EN, 32'h1, error);
     start_accepts = accepted;
     port_edges = 0;
+    tp_en_edges = 0;
+    tp_en_other = 0;
     apb_write(ADDR_CMD, model_cmd, error);
     check($sformatf("command 0x%08h accepted", model_cmd), !error);
 
@@ -803,6 +874,12 @@ module wtn_gl_tb;
     end
     $display("session: irq after %0d cycles, model PREDICT %0d, device accepts %0d", session_cycles,
              model_predict, accepted - start_accepts);
+    if (tp_session) begin
+      check($sformatf("dom_tp_en held the slice's enables for %0d edges", tp_en_edges), tp_en_edges > 0
+            && tp_en_other == 0);
+      check("dom_tp_en 0 at the end of the session", dom_tp_en === '0);
+      x_points = '1;
+    end
     check("session ends with irq", irq === 1'b1);
     check("Q-channel request accepted", accepted > start_accepts);
 

@@ -28,6 +28,8 @@ module wtn_tb_ate
 
   // results of the running stream
   int unsigned mismatches = 0;
+  // set by a test that expects the unload to differ, so that mismatches are counted, not failed
+  bit mismatch_expected = 1'b0;
   longint unsigned compared = 0;
   logic [3:0] pulses[$];
 
@@ -92,7 +94,7 @@ module wtn_tb_ate
     compared += $countones(stream_care[position]);
     if (differ != 0) begin
       mismatches++;
-      if (mismatches <= 10)
+      if (mismatches <= 10 && !mismatch_expected)
         fail($sformatf(
              "ate: line %0d: ate_so 0x%02h, expected 0x%02h under care 0x%02h",
              position,

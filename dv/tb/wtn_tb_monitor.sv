@@ -16,6 +16,7 @@ module wtn_tb_monitor
     input logic       dom_iso_en,
     input logic       dom_hold_en,
     input logic       dom_mem_bypass,
+    input logic [31:0] dom_tp_en,
     input logic       fault_det,
     input logic       fault_inf,
     input logic       irq,
@@ -114,6 +115,52 @@ module wtn_tb_monitor
     shift_phase = value;
   endfunction
 
+  // CFG_TP.TP_ENABLE and ATE_TP as written over APB, and their values when the session was
+  // accepted. Tests that write them through the register network report them with note_tp.
+  localparam logic [11:0] CFG_TP_ADDR = 12'h05C;
+  localparam logic [11:0] ATE_TP_ADDR = 12'h094;
+  logic tp_enable = 1'b0;
+  logic [31:0] ate_tp = '0;
+  logic session_tp_enable = 1'b0;
+  logic [31:0] session_ate_tp = '0;
+  bit session_ate;
+
+  always @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      tp_enable <= 1'b0;
+      ate_tp <= '0;
+    end else if (psel && penable && pready && pwrite && !pslverr && pstrb == 4'hF) begin
+      if (paddr == CFG_TP_ADDR) tp_enable <= pwdata[0];
+      if (paddr == ATE_TP_ADDR) ate_tp <= pwdata;
+    end
+  end
+
+  function automatic void note_tp(logic enable, logic [31:0] ate_value);
+    tp_enable = enable;
+    ate_tp = ate_value;
+  endfunction
+
+  // dom_tp_en per edge, and the expected enables per slice in session order
+  logic [31:0] tp_trace[$];
+  logic [31:0] tp_expect[$];
+
+  // configuration-free dom_tp_en rules
+  logic [31:0] tp_prior = '0;
+  logic [15:0] recent[4];
+  logic [3:0] recent_fall[4];
+  bit tp_set_in_session;
+  longint tp_zero_edge;
+  int unsigned tp_errors = 0;
+  int unsigned tp_loads = 0;
+  int unsigned tp_clears = 0;
+  int unsigned tp_ate_sets = 0;
+  int unsigned tp_reset_checks = 0;
+
+  function automatic void tp_error(string message);
+    tp_errors++;
+    fail(message);
+  endfunction
+
   always @(posedge clk_sys) begin
     edge_count <= edge_count + 1;
     accept_sampled <= qaccept_n;
@@ -148,6 +195,21 @@ module wtn_tb_monitor
       owned_edge0 = this_edge;
       session_phase = shift_phase;
     end
+    if (owned && this_edge == owned_edge0) begin
+      session_tp_enable = tp_enable;
+      session_ate_tp = ate_tp;
+      session_ate = ate_session;
+      tp_set_in_session = 0;
+      tp_zero_edge = -1;
+    end
+    if (wtn_tb_pkg::armed) check_tp(word, this_edge);
+    tp_prior = dom_tp_en;
+    for (int n = 0; n < 3; n++) begin
+      recent[n] = recent[n+1];
+      recent_fall[n] = recent_fall[n+1];
+    end
+    recent[3] = word;
+    recent_fall[3] = fall_clocks;
     if (armed && owned && !ate_session && se_cycle === 1'b1) shift_rise_sets[dom_clk]++;
     se_cycle = dom_se;
     tester_clock = ate_session && owned && this_edge >= owned_edge0 + 3 && dom_se;
@@ -156,6 +218,7 @@ module wtn_tb_monitor
     prior_word = word;
     if (armed) begin
       trace.push_back(word);
+      tp_trace.push_back(dom_tp_en);
       port_clocks.push_back(dom_clk_port);
       fall_trace.push_back(fall_clocks);
       if (!seen_active && active_sampled) begin
@@ -172,6 +235,68 @@ module wtn_tb_monitor
       end
     end
   end
+
+  // dom_tp_en is 0 in reset from edge e1 + 2, outside an owned session, without TP_ENABLE and
+  // before the first slice load (edge 3 in ATE). It changes to a nonzero value only at a slice
+  // load, found from the ports as the fourth edge without a pulse after a shift with dom_se high,
+  // at edge 5, or at edge 3 of an ATE session to ATE_TP. A change to 0 elsewhere must be x0,
+  // two edges before dom_rst_n falls.
+  function automatic void check_tp(logic [15:0] word, longint unsigned this_edge);
+    bit in_reset;
+    bit load_edge;
+    longint rel;
+    in_reset = reset_window && this_edge >= reset_first + 2;
+    rel = longint'(this_edge) - longint'(owned_edge0);
+    if (in_reset) begin
+      tp_reset_checks++;
+      if (dom_tp_en !== '0) tp_error($sformatf("dom_tp_en 0x%08h at reset edge %0d, expected 0 from e1 + 2", dom_tp_en,
+                                               this_edge - reset_first));
+      return;
+    end
+    // a system reset ends the session at once, and the enables may stay until e1 + 2
+    if (reset_window && this_edge < reset_first + 2) return;
+    if (dom_tp_en !== '0) begin
+      if (!owned || !session_tp_enable || !word[T_TEST] || !word[T_ISO] || !word[T_RST]
+          || rel < (session_ate ? 3 : 5))
+        tp_error($sformatf("dom_tp_en 0x%08h at edge %0d (owned %b from %0d, TP_ENABLE %b, test %b iso %b rst_n %b)",
+                           dom_tp_en, this_edge, owned, owned_edge0, session_tp_enable, word[T_TEST], word[T_ISO],
+                           word[T_RST]));
+      else if (session_ate && dom_tp_en !== session_ate_tp)
+        tp_error($sformatf("dom_tp_en 0x%08h at ATE edge %0d, ATE_TP 0x%08h", dom_tp_en, rel, session_ate_tp));
+      tp_set_in_session = 1;
+    end
+    if (owned && session_ate && rel == 3) begin
+      tp_ate_sets++;
+      if (dom_tp_en !== (session_tp_enable ? session_ate_tp : '0))
+        tp_error($sformatf("dom_tp_en 0x%08h at edge 3 of an ATE session, expected 0x%08h", dom_tp_en,
+                           session_tp_enable ? session_ate_tp : '0));
+    end
+    if (!owned || dom_tp_en === tp_prior) return;
+    load_edge = 1;
+    for (int n = 1; n < 4; n++)
+      if (recent[n][T_SE] !== 1'b1 || recent[n][3:0] !== 4'h0 || recent_fall[n] !== 4'h0) load_edge = 0;
+    if (word[T_SE] !== 1'b1 || word[3:0] !== 4'h0 || fall_clocks !== 4'h0) load_edge = 0;
+    if ((recent[0][3:0] | recent_fall[0]) === 4'h0) load_edge = 0;
+    if (session_ate) begin
+      if (dom_tp_en !== '0 && rel != 3)
+        tp_error($sformatf("dom_tp_en changed to 0x%08h at ATE edge %0d", dom_tp_en, rel));
+    end else if (rel == 5 || load_edge) begin
+      tp_loads++;
+    end else if (dom_tp_en !== '0) begin
+      tp_error($sformatf("dom_tp_en changed to 0x%08h at edge %0d, which is no slice load", dom_tp_en, rel));
+    end
+    if (dom_tp_en === '0 && !(rel == 5 || (load_edge && !session_ate))) tp_zero_edge = longint'(this_edge);
+  endfunction
+
+  // exit domain reset, x0 two edges before
+  function automatic void check_tp_clear(longint unsigned this_edge);
+    if (!owned) return;
+    if (tp_zero_edge >= 0 && tp_zero_edge != longint'(this_edge) - 2)
+      tp_error($sformatf("dom_tp_en cleared at edge %0d, x0 is %0d", tp_zero_edge - longint'(owned_edge0),
+                         longint'(this_edge) - 2 - longint'(owned_edge0)));
+    if (tp_set_in_session) tp_clears++;
+    tp_zero_edge = -1;
+  endfunction
 
   // Isolation and hold rise at least one edge before test mode and bypass and
   // fall at least one edge after them, with dom_rst_n asserted when they fall.
@@ -208,6 +333,7 @@ module wtn_tb_monitor
     if (prior_word[T_RST] && !word[T_RST] && samples_out_of_reset >= 3
         && !(reset_window && this_edge <= reset_first + 2)) begin
       reset_asserts++;
+      check_tp_clear(this_edge);
       if (prior_word[T_SE] || older_word[T_SE]) begin
         order_errors++;
         fail($sformatf("order: dom_rst_n asserted with dom_se %b%b in the two edges before", older_word[T_SE],
@@ -234,6 +360,7 @@ module wtn_tb_monitor
 
   task automatic arm();
     trace.delete();
+    tp_trace.delete();
     port_clocks.delete();
     fall_trace.delete();
     shift_rise_sets = '{default: 0};
@@ -259,6 +386,11 @@ module wtn_tb_monitor
   function automatic logic [15:0] at(longint unsigned edge_number);
     if (edge_number < trace_start || edge_number - trace_start >= trace.size()) return 'x;
     return trace[edge_number-trace_start];
+  endfunction
+
+  function automatic logic [31:0] tp_at(longint unsigned edge_number);
+    if (edge_number < trace_start || edge_number - trace_start >= tp_trace.size()) return 'x;
+    return tp_trace[edge_number-trace_start];
   endfunction
 
   function automatic logic [3:0] clocks_at(longint unsigned edge_number);
@@ -531,9 +663,20 @@ module wtn_tb_monitor
     return word;
   endfunction
 
+  // dom_tp_en expected after edge e
+  function automatic logic [31:0] expected_tp(session_cfg_t cfg, int unsigned slices, longint e, longint x0);
+    longint k;
+    if (!cfg.tp_enable || e < 5 || e >= x0) return '0;
+    k = (e - 5) / longint'(slice_length(cfg));
+    if (k >= slices || k >= tp_expect.size()) return 'x;
+    return tp_expect[k];
+  endfunction
+
   // compare the recorded ports with the timeline, from edge -4 to E + 4
   function automatic int check_timeline(session_cfg_t cfg, int unsigned slices, longint x0, string what);
     int mismatches;
+    int tp_mismatches;
+    logic [31:0] want_tp;
     longint last;
     logic [9:0] seen;
     logic [9:0] want;
@@ -542,10 +685,18 @@ module wtn_tb_monitor
     logic [15:0] word;
     longint index;
     mismatches = 0;
+    tp_mismatches = 0;
     if (!seen_accept || !seen_end) begin
       fail($sformatf("%s: no session seen at the ports", what));
       return 1;
     end
+    if (session_tp_enable != cfg.tp_enable) begin
+      fail($sformatf("%s: CFG_TP.TP_ENABLE %b at the accept, the test expects %b", what, session_tp_enable,
+                     cfg.tp_enable));
+      mismatches++;
+    end
+    if (cfg.tp_enable && tp_expect.size() < slices)
+      fail($sformatf("%s: enables of %0d slices given for a session of %0d", what, tp_expect.size(), slices));
     if (session_phase != 4'(cfg.phase)) begin
       fail($sformatf("%s: CFG_SHIFT.PHASE 0x%0h at the accept, the test expects 0x%0h", what, session_phase,
                      cfg.phase));
@@ -560,6 +711,12 @@ module wtn_tb_monitor
       want = expected(cfg, slices, e, x0);
       seen_fall = fall_trace[index];
       want_fall = expected_fall(cfg, slices, e, x0);
+      want_tp = expected_tp(cfg, slices, e, x0);
+      if (tp_trace[index] !== want_tp) begin
+        tp_mismatches++;
+        if (tp_mismatches <= 8)
+          fail($sformatf("%s: edge %0d: dom_tp_en 0x%08h, expected 0x%08h", what, e, tp_trace[index], want_tp));
+      end
       if (seen != want || seen_fall !== want_fall) begin
         mismatches++;
         if (mismatches <= 8)
@@ -568,9 +725,10 @@ module wtn_tb_monitor
                          want[9], want[8], want[7], want[6], want[5], want[4], want[3:0], want_fall));
       end
     end
-    tb_log::checks++;
+    tb_log::checks += 2;
     if (mismatches > 8) fail($sformatf("%s: %0d timeline mismatches in all", what, mismatches));
-    return mismatches;
+    if (tp_mismatches > 8) fail($sformatf("%s: %0d dom_tp_en mismatches in all", what, tp_mismatches));
+    return mismatches + tp_mismatches;
   endfunction
 
   // The exit seen at the ports from the first isolation release at or after

@@ -42,6 +42,15 @@ package wtn_tb_pkg;
   // dom_se low while it is still isolated
   localparam int EXIT_RESET_PULSES = EXIT_ISO_OFF - EXIT_RESET;
 
+  // record words with and without test points
+  localparam int unsigned NUM_TP = 32;
+  localparam int unsigned PREFETCH_WORDS = 11;
+  localparam int unsigned PREFETCH_WORDS_TP = 13;
+  localparam int unsigned TP_EN_WORD = 7;
+  localparam int unsigned OBS_MASK_WORD = 8;
+  localparam int unsigned FINAL_WORD = 8;
+  localparam int unsigned FINAL_WORD_TP = 10;
+
   // chains that capture unknown values in the core under test
   localparam int unsigned X_CHAIN0 = 39;
   localparam int unsigned X_CHAIN1 = 119;
@@ -67,6 +76,8 @@ package wtn_tb_pkg;
     int unsigned otp_retries;
     int unsigned pready_timeout;
     bit diag_enable;
+    bit tp_enable;
+    logic [31:0] ate_tp;
   } session_cfg_t;
 
   // Port rules start after the first reset has run for a few edges, because
@@ -128,6 +139,8 @@ package wtn_tb_pkg;
     cfg.otp_retries = 2;
     cfg.pready_timeout = 16;
     cfg.diag_enable = 0;
+    cfg.tp_enable = 0;
+    cfg.ate_tp = '0;
     return cfg;
   endfunction
 
@@ -228,7 +241,8 @@ package wtn_tb_pkg;
     if (cfg.launch && cfg.phase != 0) return 0;
     if (cfg.reset_hold == 0 || cfg.qtimeout == 0 || cfg.pready_timeout == 0) return 0;
     if (slices > 1) begin
-      budget = (cfg.otp_retries + 1) * 11 * (cfg.pready_timeout + 2) + 16;
+      budget = (cfg.otp_retries + 1) * (cfg.tp_enable ? PREFETCH_WORDS_TP : PREFETCH_WORDS)
+          * (cfg.pready_timeout + 2) + 16;
       if (slice_length(cfg) < budget) return 0;
     end
     if (cfg.diag_enable) begin
@@ -263,6 +277,20 @@ package wtn_tb_pkg;
       words[8] = data[0];
       words[9] = data[1];
       words[10] = crc32_words(data);
+    endfunction
+
+    // record set with TP_ENABLE set
+    static function void record_set_tp(logic [63:0] seed, logic [159:0] mask, logic [31:0] tp_en,
+                                       logic [31:0] obs_mask, logic [63:0] golden, ref logic [31:0] words[13]);
+      logic [31:0] data[$];
+      data = {seed[31:0], seed[63:32], mask[31:0], mask[63:32], mask[95:64], mask[127:96], mask[159:128], tp_en,
+              obs_mask};
+      foreach (data[n]) words[n] = data[n];
+      words[9] = crc32_words(data);
+      data = {golden[31:0], golden[63:32]};
+      words[10] = data[0];
+      words[11] = data[1];
+      words[12] = crc32_words(data);
     endfunction
   endclass
 

@@ -21,8 +21,11 @@
   localparam logic [11:0] A_MISR_HI = 12'h050;
   localparam logic [11:0] A_COMP_STATUS = 12'h054;
   localparam logic [11:0] A_CFG_SHIFT = 12'h058;
+  localparam logic [11:0] A_CFG_TP = 12'h05C;
   localparam logic [11:0] A_DIAG_DATA = 12'h060;
+  localparam logic [11:0] A_DIAG_OBS = 12'h074;
   localparam logic [11:0] A_ATE_MASK = 12'h080;
+  localparam logic [11:0] A_ATE_TP = 12'h094;
 
   localparam int unsigned OP_RUN = 1;
   localparam int unsigned OP_RUN_SLICE = 2;
@@ -49,6 +52,8 @@
   logic [63:0] tb_seed[32];
   logic [159:0] tb_mask[32];
   logic [63:0] tb_golden[32];
+  logic [31:0] tb_tp_en[32];
+  logic [31:0] tb_obs_mask[32];
 
   task automatic finish_test();
     int unsigned errors;
@@ -121,6 +126,8 @@
     reg_write(A_CFG_OTP, otp_word(cfg));
     reg_write(A_CFG_DIAG, 32'(cfg.diag_enable));
     if (u_mon.shift_phase != 4'(cfg.phase)) reg_write(A_CFG_SHIFT, 32'(cfg.phase & 15));
+    if (u_mon.tp_enable != cfg.tp_enable) reg_write(A_CFG_TP, 32'(cfg.tp_enable));
+    if (u_mon.ate_tp != cfg.ate_tp) reg_write(A_ATE_TP, cfg.ate_tp);
   endtask
 
   // resets
@@ -174,6 +181,37 @@
     first = (base >> 2) + slice * 256;
     tb_records::record_set(seed, mask, golden, words);
     foreach (words[n]) u_otp.image[first+n] = words[n];
+  endtask
+
+  task automatic otp_record_set_tp(input int unsigned base, input int unsigned slice, input logic [63:0] seed,
+                                   input logic [159:0] mask, input logic [31:0] tp_en, input logic [31:0] obs_mask,
+                                   input logic [63:0] golden);
+    logic [31:0] words[13];
+    int unsigned first;
+    first = (base >> 2) + slice * 256;
+    tb_records::record_set_tp(seed, mask, tp_en, obs_mask, golden, words);
+    foreach (words[n]) u_otp.image[first+n] = words[n];
+  endtask
+
+  // otp_synthetic with test-point words per slice
+  task automatic otp_synthetic_tp(input int unsigned base, input int unsigned seed);
+    logic [31:0] state;
+    otp_synthetic(base, seed);
+    state = seed + 32'h7E57_0001;
+    for (int unsigned slice = 0; slice < 32; slice++) begin
+      tb_tp_en[slice] = xorshift(state);
+      if (tb_tp_en[slice] == '0) tb_tp_en[slice] = 32'h1 << slice;
+      tb_obs_mask[slice] = xorshift(state) & xorshift(state);
+      otp_record_set_tp(base, slice, tb_seed[slice], tb_mask[slice], tb_tp_en[slice], tb_obs_mask[slice],
+                        tb_golden[slice]);
+    end
+  endtask
+
+  // expected dom_tp_en per slice, from the image
+  task automatic expect_tp_slices(input session_cfg_t cfg, input int unsigned first, input int unsigned slices);
+    u_mon.tp_expect.delete();
+    for (int unsigned k = 0; k < slices; k++)
+      u_mon.tp_expect.push_back(cfg.tp_enable ? u_otp.image[cfg.otp_base / 4 + (first + k) * 256 + TP_EN_WORD] : '0);
   endtask
 
   // every slice index gets its own seed, the x chains masked and a golden of zero
@@ -240,10 +278,12 @@
     ok = case_loaded;
   endtask
 
-  // a case without CFG_SHIFT is one of PHASE 0
+  // a case without CFG_SHIFT, CFG_TP or ATE_TP runs with their reset values
   task automatic apply_case_regs();
     foreach (case_regs[addr]) reg_write(addr, case_regs[addr]);
     if (!case_regs.exists(A_CFG_SHIFT) && u_mon.shift_phase != 0) reg_write(A_CFG_SHIFT, 32'h0);
+    if (!case_regs.exists(A_CFG_TP) && u_mon.tp_enable) reg_write(A_CFG_TP, 32'h0);
+    if (!case_regs.exists(A_ATE_TP) && u_mon.ate_tp != 0) reg_write(A_ATE_TP, 32'h0);
   endtask
 
   // session end and its measured length

@@ -59,6 +59,9 @@ module wtn_tb_top;
   logic dom_iso_en;
   logic dom_hold_en;
   logic dom_mem_bypass;
+  logic [31:0] dom_tp_en;
+  logic [31:0] dom_tp_obs;
+  logic [31:0] cut_tp_obs;
 
   logic fault_det;
   logic fault_inf;
@@ -116,6 +119,8 @@ module wtn_tb_top;
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (dom_hold_en),
       .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     (dom_tp_en),
+      .dom_tp_obs    (dom_tp_obs),
       .dom_so        (dom_so),
       .ate_si        (ate_si),
       .ate_so        (ate_so),
@@ -134,6 +139,8 @@ module wtn_tb_top;
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (dom_hold_en),
       .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     (dom_tp_en),
+      .dom_tp_obs    (cut_tp_obs),
       .fn_in         (fn_in),
       .fn_out        (fn_out),
       .x_mem_data    (x_mem_data),
@@ -148,6 +155,28 @@ module wtn_tb_top;
     x_mem_data <= cut_pkg::WEIGHT_WIDTH'(draw >> 20);
     x_probe <= cut_pkg::PROBE_WIDTH'(xorshift(x_state));
   end
+
+  // Observation points as the block sees them. A test can replace each bit of the core
+  // under test's net: tp_obs_random draws a new value every cycle (the two-state stand-in
+  // for an unknown net), tp_obs_hold drives tp_obs_value, and tp_obs_invert turns the net over.
+  logic [31:0] tp_obs_random = '0;
+  logic [31:0] tp_obs_hold = '0;
+  logic [31:0] tp_obs_value = '0;
+  logic [31:0] tp_obs_invert = '0;
+  logic [31:0] tp_obs_draw = '0;
+  logic [31:0] tp_obs_state = 32'h0B5E_4E01;
+
+  assign dom_tp_obs = tp_obs_random & tp_obs_draw | tp_obs_hold & ~tp_obs_random & tp_obs_value
+      | ~(tp_obs_random | tp_obs_hold) & (cut_tp_obs ^ tp_obs_invert);
+
+  always @(negedge clk_sys) tp_obs_draw <= xorshift(tp_obs_state);
+
+  function automatic void tp_obs_pass();
+    tp_obs_random = '0;
+    tp_obs_hold = '0;
+    tp_obs_value = '0;
+    tp_obs_invert = '0;
+  endfunction
 
   wtn_tb_apb_master u_apb (
       .clk    (clk_sys),
@@ -244,6 +273,7 @@ module wtn_tb_top;
       .dom_iso_en    (dom_iso_en),
       .dom_hold_en   (dom_hold_en),
       .dom_mem_bypass(dom_mem_bypass),
+      .dom_tp_en     (dom_tp_en),
       .fault_det     (fault_det),
       .fault_inf     (fault_inf),
       .irq           (irq),
@@ -325,6 +355,7 @@ module wtn_tb_top;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     x_state = seed * 32'h9E37_79B9 + 1;
+    tp_obs_state = seed * 32'h85EB_CA6B + 7;
     u_apb.seed(seed * 7 + 3, 3);
     u_otp.seed(seed * 13 + 5, 2);
     if (!$value$plusargs("test=%s", name)) begin

@@ -27,6 +27,7 @@
     natural = K_ENTER + slices * longint'(slice_length(cfg));
     reg_write(A_FAULT, 32'h3);
     clear_irq();
+    expect_tp_slices(cfg, 0, slices);
     u_mon.arm();
     requests = u_qdev.requests;
     command(OP_RUN, 0, error, done_edge);

@@ -55,18 +55,31 @@
     ate_clocks = value;
   endtask
 
+  // test-point registers of the case, written only when it gives them
+  bit ate_case_has_tp;
+  logic ate_case_tp_enable;
+  bit ate_case_has_ate_tp;
+  logic [31:0] ate_case_ate_tp;
+
   task automatic load_ate_case(output bit ok);
     string dir;
+    ok = 0;
+    if (!$value$plusargs("ate_case=%s", dir)) begin
+      fail("this test needs +ate_case=<folder> from the reference model");
+      return;
+    end
+    load_ate_case_dir(dir, ok);
+  endtask
+
+  task automatic load_ate_case_dir(input string dir, output bit ok);
     string key;
     logic [63:0] value;
     int file;
     int fields;
     int unsigned seen;
     ok = 0;
-    if (!$value$plusargs("ate_case=%s", dir)) begin
-      fail("this test needs +ate_case=<folder> from the reference model");
-      return;
-    end
+    ate_case_has_tp = 0;
+    ate_case_has_ate_tp = 0;
     file = $fopen({dir, "/ate_cfg.txt"}, "r");
     if (file == 0) begin
       fail($sformatf("cannot open %s/ate_cfg.txt", dir));
@@ -90,6 +103,16 @@
         "ATE_MASK3": ate_case_mask[3] = value[31:0];
         "ATE_MASK4": ate_case_mask[4] = value[31:0];
         "PATTERNS": ate_case_patterns = value[31:0];
+        "CFG_TP": begin
+          ate_case_has_tp = 1;
+          ate_case_tp_enable = value[0];
+          seen--;
+        end
+        "ATE_TP": begin
+          ate_case_has_ate_tp = 1;
+          ate_case_ate_tp = value[31:0];
+          seen--;
+        end
         default: begin
           fail($sformatf("%s/ate_cfg.txt: unknown key '%s'", dir, key));
           $fclose(file);
@@ -262,8 +285,22 @@
   task automatic ate_case_setup(output bit ok);
     load_ate_case(ok);
     if (!ok) return;
+    ate_case_registers();
+  endtask
+
+  task automatic ate_case_setup_dir(input string dir, output bit ok);
+    load_ate_case_dir(dir, ok);
+    if (!ok) return;
+    ate_case_registers();
+  endtask
+
+  // a case without CFG_TP is one of TP_ENABLE clear
+  task automatic ate_case_registers();
     reg_write(A_CFG_CAPTURE, ate_case_capture);
     for (int k = 0; k < 5; k++) reg_write(A_ATE_MASK + 12'(4 * k), ate_case_mask[k]);
+    if (ate_case_has_tp) reg_write(A_CFG_TP, 32'(ate_case_tp_enable));
+    else if (u_mon.tp_enable) reg_write(A_CFG_TP, 32'h0);
+    if (ate_case_has_ate_tp) reg_write(A_ATE_TP, ate_case_ate_tp);
   endtask
 
   // a full session of the case; the tester stops clk_tst at the given lines

@@ -63,6 +63,7 @@
     for (int g = 0; g < 4; g++) cfg.pulses[g] = word[4*g+:4];
     cfg.group_mask = word[19:16];
     cfg.stagger = word[20];
+    cfg.launch = word[21];
     word = case_regs[A_CFG_QCH];
     cfg.qch_retries = word[3:0];
     cfg.retry_wait = word[15:8];
@@ -75,6 +76,8 @@
     cfg.pready_timeout = word[15:8];
     cfg.diag_enable = case_regs[A_CFG_DIAG][0];
     if (case_regs.exists(A_CFG_SHIFT)) cfg.phase = case_regs[A_CFG_SHIFT][3:0];
+    if (case_regs.exists(A_CFG_TP)) cfg.tp_enable = case_regs[A_CFG_TP][0];
+    if (case_regs.exists(A_ATE_TP)) cfg.ate_tp = case_regs[A_ATE_TP];
   endtask
 
   task automatic open_model_case(input string dir, output bit ok);

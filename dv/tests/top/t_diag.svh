@@ -7,6 +7,8 @@
   longint unsigned model_diag_predict;
   logic [31:0] model_fail_map;
   logic [159:0] model_diag_row[int unsigned];
+  logic [31:0] model_diag_obs;
+  bit model_diag_obs_seen;
   bit diag_model_loaded;
 
   task automatic load_diag_model(input string dir);
@@ -20,6 +22,8 @@
     model_diag_predict = 0;
     model_fail_map = '0;
     model_diag_row.delete();
+    model_diag_obs = '0;
+    model_diag_obs_seen = 0;
     file = $fopen({dir, "/model.txt"}, "r");
     if (file == 0) begin
       fail($sformatf("cannot open %s/model.txt", dir));
@@ -38,6 +42,10 @@
         "diag_predict": model_diag_predict = value[63:0];
         "fail_map": model_fail_map = value[31:0];
         "diag_row": model_diag_row[int'(index)] = value;
+        "diag_obs": begin
+          model_diag_obs = value[31:0];
+          model_diag_obs_seen = 1;
+        end
         default: ;
       endcase
     end
@@ -55,6 +63,8 @@
       A_CFG_OTP: return otp_word(cfg);
       A_CFG_DIAG: return 32'(cfg.diag_enable);
       A_CFG_SHIFT: return 32'(cfg.phase);
+      A_CFG_TP: return 32'(cfg.tp_enable);
+      A_ATE_TP: return cfg.ate_tp;
       default: return 32'hDEAD_0000 | 32'(addr);
     endcase
   endfunction
@@ -106,6 +116,7 @@
     clear_irq();
     reg_write(A_IRQ_EN, 32'h1 << IRQ_DONE);
     u_qdev.hold_exit = 1;
+    expect_tp_slices(cfg, op == OP_RUN && cfg.mode == 1 ? 0 : slice, slices);
     u_mon.arm();
     command(op, slice, error, done_edge);
     check(!error, {what, ": command refused"});
@@ -235,6 +246,7 @@
     failing_session(cfg, op, slice, slices, {what, ", failing session"});
     release_failing();
     diag_running(cfg, failing, {what, ", diagnostic session"});
+    expect_tp_slices(cfg, failing, 1);
     diag_ended(cfg, K_ENTER + longint'(slice_length(cfg)), {what, ", diagnostic session"});
     expect_diag_model(what);
     expect_err(ERR_NONE, what);

@@ -206,6 +206,7 @@
     net_reg_t writable[$];
     net_reg_t read_only[$];
     logic [11:0] outside[4][$];
+    logic [11:0] tp_regs[2];
     logic [31:0] value;
     logic [31:0] prior;
     logic [31:0] pattern;
@@ -216,6 +217,7 @@
     cfg = default_cfg();
     start_test(cfg);
     net_start();
+    tp_regs = '{A_CFG_TP, A_ATE_TP};
 
     writable = '{
         '{0, A_CFG_SESSION, 32'hFF1F_FFF7},
@@ -229,6 +231,8 @@
         '{2, A_DIAG_ROW, 32'hFF},
         '{3, A_CFG_CAPTURE, 32'h003F_FFFF},
         '{3, A_CFG_SHIFT, 32'h0000_000F},
+        '{3, A_CFG_TP, 32'h0000_0001},
+        '{3, A_ATE_TP, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h0, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h4, 32'hFFFF_FFFF},
         '{3, A_ATE_MASK + 12'h8, 32'hFFFF_FFFF},
@@ -249,7 +253,8 @@
         '{2, A_DIAG_DATA + 12'h4, 0},
         '{2, A_DIAG_DATA + 12'h8, 0},
         '{2, A_DIAG_DATA + 12'hC, 0},
-        '{2, A_DIAG_DATA + 12'h10, 0}
+        '{2, A_DIAG_DATA + 12'h10, 0},
+        '{2, A_DIAG_OBS, 0}
     };
 
     // network write then APB read, APB write then network read
@@ -289,8 +294,8 @@
     // addresses outside each segment
     outside[0] = '{A_ID, A_STATUS, A_ATE_MASK, 12'h024, 12'h100};
     outside[1] = '{A_CMD, A_CFG_DIAG, 12'h058, A_DIAG_DATA, A_ATE_MASK};
-    outside[2] = '{A_MISR_LO, A_STATUS, A_ATE_MASK, 12'h074, A_CFG_SESSION};
-    outside[3] = '{A_CFG_SESSION, A_CFG_QCH, 12'h094, 12'h07C, A_DIAG_ROW};
+    outside[2] = '{A_MISR_LO, A_STATUS, A_ATE_MASK, 12'h078, A_CFG_SESSION};
+    outside[3] = '{A_CFG_SESSION, A_CFG_QCH, 12'h098, 12'h07C, A_DIAG_ROW};
     for (int s = 0; s < 4; s++) begin
       foreach (outside[s][n]) begin
         u_apb.read(outside[s][n], prior, error);
@@ -315,6 +320,25 @@
       net_read(s, A_CFG_SHIFT, value, error);
       check(error, $sformatf("SIB%0d: read of CFG_SHIFT outside the segment answers ERR", s));
     end
+
+    // CFG_TP and ATE_TP through SIB3 alone, DIAG_OBS through SIB2 alone
+    for (int s = 0; s < 4; s++) begin
+      if (s == 3) continue;
+      foreach (tp_regs[n]) begin
+        u_apb.read(tp_regs[n], prior, error);
+        net_write(s, tp_regs[n], ~prior, error);
+        check(error, $sformatf("SIB%0d: write to 0x%03h outside the segment answers ERR", s, tp_regs[n]));
+        u_apb.read(tp_regs[n], value, error);
+        check_eq(value, prior, $sformatf("SIB%0d: 0x%03h unchanged by a write outside the segment", s, tp_regs[n]));
+        net_read(s, tp_regs[n], value, error);
+        check(error, $sformatf("SIB%0d: read of 0x%03h outside the segment answers ERR", s, tp_regs[n]));
+      end
+      if (s == 2) continue;
+      net_read(s, A_DIAG_OBS, value, error);
+      check(error, $sformatf("SIB%0d: read of DIAG_OBS outside the segment answers ERR", s));
+    end
+    reg_write(A_CFG_TP, 32'h0);
+    reg_write(A_ATE_TP, 32'h0);
 
     // every segment in one transfer, taken in SIB order
     reg_write(A_ATE_MASK + 12'h4, 32'h0);
@@ -368,8 +392,14 @@
     check(error, "SIB3: CFG_CAPTURE write while busy answers ERR");
     net_write(3, A_CFG_SHIFT, 32'h5, error);
     check(error, "SIB3: CFG_SHIFT write while busy answers ERR");
+    net_write(3, A_CFG_TP, 32'h1, error);
+    check(error, "SIB3: CFG_TP write while busy answers ERR");
+    net_write(3, A_ATE_TP, 32'h1, error);
+    check(error, "SIB3: ATE_TP write while busy answers ERR");
     net_read(2, A_DIAG_DATA, value, error);
     check(error, "SIB2: DIAG_DATA0 read while busy answers ERR");
+    net_read(2, A_DIAG_OBS, value, error);
+    check(error, "SIB2: DIAG_OBS read while busy answers ERR");
     reg_read(A_CFG_SESSION, value);
     check_eq(value, session_word(cfg), "CFG_SESSION unchanged by the refused write");
     reg_read(A_CFG_CAPTURE, value);
@@ -378,6 +408,10 @@
     check_eq(value, mask_before, "ATE_MASK0 unchanged by the refused write");
     reg_read(A_CFG_SHIFT, value);
     check_eq(value, cfg.phase, "CFG_SHIFT unchanged by the refused write");
+    reg_read(A_CFG_TP, value);
+    check_eq(value, 0, "CFG_TP unchanged by the refused write");
+    reg_read(A_ATE_TP, value);
+    check_eq(value, 0, "ATE_TP unchanged by the refused write");
     wait_done(longint'(predict(cfg, 1)) + 100000);
     u_mon.disarm();
     check_cycles(longint'(predict(cfg, 1)), "network RUN_SLICE 7");

@@ -124,6 +124,8 @@
     cfg.pready_timeout = word[15:8];
     cfg.diag_enable = case_regs[A_CFG_DIAG][0];
     if (case_regs.exists(A_CFG_SHIFT)) cfg.phase = case_regs[A_CFG_SHIFT][3:0];
+    if (case_regs.exists(A_CFG_TP)) cfg.tp_enable = case_regs[A_CFG_TP][0];
+    if (case_regs.exists(A_ATE_TP)) cfg.ate_tp = case_regs[A_ATE_TP];
     return cfg;
   endfunction
 
@@ -327,6 +329,7 @@
     a = 0;
     abort_done = 0;
     u_qdev.hold_exit = 1;
+    expect_tp_slices(cfg, random_value("op") == OP_RUN && cfg.mode == 1 ? 0 : random_value("slice"), slices);
     u_mon.arm();
     prior = u_qdev.accepted;
     requests = u_qdev.requests;
@@ -584,6 +587,7 @@
       return;
     end
 
+    expect_tp_slices(cfg, model_diag[7:3], 1);
     u_mon.arm();
     u_qdev.hold_exit = 0;
     random_accept(edge0, prior, RANDOM_SETTLE);
@@ -665,6 +669,11 @@
     $display("%s: DIAG 0x%08h, expected 0x%08h, undisturbed model 0x%08h", name, value, random_value("diag_word", a),
              model_diag);
     check_eq(value, random_value("diag_word", a), {name, ": DIAG vs model"});
+    if (random_has("diag_obs", a)) begin
+      reg_read(A_DIAG_OBS, value);
+      $display("%s: DIAG_OBS 0x%08h, expected 0x%08h", name, value, random_value("diag_obs", a));
+      check_eq(value, random_value("diag_obs", a), {name, ": DIAG_OBS vs model"});
+    end
     reg_read(A_ERR, value);
     check_eq(value[3:0], random_value("diag_err", a) & 15, {name, ": ERR.CODE"});
     if (value[3:0] == ERR_OTP) check_eq(value[8:4], random_value("diag_err", a) >> 4, {name, ": ERR.SLICE"});

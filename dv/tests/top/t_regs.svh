@@ -28,16 +28,19 @@
         '{A_MISR_LO, 32'h0, 32'h0, 1},
         '{A_MISR_HI, 32'h0, 32'h0, 1},
         '{A_CFG_SHIFT, 32'h0, 32'hF, 0},
+        '{A_CFG_TP, 32'h0, 32'h1, 0},
         '{A_DIAG_DATA + 12'h0, 32'h0, 32'h0, 1},
         '{A_DIAG_DATA + 12'h4, 32'h0, 32'h0, 1},
         '{A_DIAG_DATA + 12'h8, 32'h0, 32'h0, 1},
         '{A_DIAG_DATA + 12'hC, 32'h0, 32'h0, 1},
         '{A_DIAG_DATA + 12'h10, 32'h0, 32'h0, 1},
+        '{A_DIAG_OBS, 32'h0, 32'h0, 1},
         '{A_ATE_MASK + 12'h0, 32'h0, 32'hFFFF_FFFF, 0},
         '{A_ATE_MASK + 12'h4, 32'h0, 32'hFFFF_FFFF, 0},
         '{A_ATE_MASK + 12'h8, 32'h0, 32'hFFFF_FFFF, 0},
         '{A_ATE_MASK + 12'hC, 32'h0, 32'hFFFF_FFFF, 0},
-        '{A_ATE_MASK + 12'h10, 32'h0, 32'hFFFF_FFFF, 0}
+        '{A_ATE_MASK + 12'h10, 32'h0, 32'hFFFF_FFFF, 0},
+        '{A_ATE_TP, 32'h0, 32'hFFFF_FFFF, 0}
     };
   endfunction
 
@@ -102,7 +105,7 @@
     end
 
     // unmapped addresses
-    unmapped = '{12'h05C, 12'h074, 12'h078, 12'h07C, 12'h094, 12'h098, 12'h100, 12'h400, 12'hFFC};
+    unmapped = '{12'h078, 12'h07C, 12'h098, 12'h09C, 12'h100, 12'h400, 12'hFFC};
     foreach (unmapped[n]) begin
       u_apb.read(unmapped[n], value, error);
       check(error, $sformatf("read of unmapped 0x%03h refused", unmapped[n]));
@@ -149,8 +152,14 @@
     check(error, "ATE_MASK write while busy refused");
     u_apb.write(A_CFG_SHIFT, 32'h5, error);
     check(error, "CFG_SHIFT write while busy refused");
+    u_apb.write(A_CFG_TP, 32'h1, error);
+    check(error, "CFG_TP write while busy refused");
+    u_apb.write(A_ATE_TP, 32'h1, error);
+    check(error, "ATE_TP write while busy refused");
     u_apb.read(A_DIAG_DATA, value, error);
     check(error, "DIAG_DATA read while busy refused");
+    u_apb.read(A_DIAG_OBS, value, error);
+    check(error, "DIAG_OBS read while busy refused");
     u_apb.write(A_CMD, cmd_word(OP_RUN, 0), error);
     check(error, "RUN while busy refused");
     u_apb.write(A_CMD, cmd_word(OP_RUN_SLICE, 2), error);
@@ -163,6 +172,10 @@
     check_eq(value, capture_word(cfg), "CFG_CAPTURE unchanged");
     reg_read(A_CFG_SHIFT, value);
     check_eq(value, cfg.phase, "CFG_SHIFT unchanged");
+    reg_read(A_CFG_TP, value);
+    check_eq(value, 0, "CFG_TP unchanged");
+    reg_read(A_ATE_TP, value);
+    check_eq(value, 0, "ATE_TP unchanged");
     wait_done(longint'(predict(cfg, 2)) + 1000);
     u_mon.disarm();
     check_cycles(longint'(predict(cfg, 2)), "session with refused writes");
@@ -172,6 +185,10 @@
     u_apb.read(A_DIAG_DATA, value, error);
     check(!error, "DIAG_DATA read when idle");
     check_eq(u_apb.done_edge - u_apb.setup_edge, 2, "DIAG_DATA read has one wait state");
+    u_apb.read(A_DIAG_OBS, value, error);
+    check(!error, "DIAG_OBS read when idle");
+    check_eq(u_apb.done_edge - u_apb.setup_edge, 2, "DIAG_OBS read has one wait state");
+    check_eq(value, 0, "DIAG_OBS reads 0 without DIAG.VALID");
   endtask
 
   // a clearing write and the hardware set of IRQ_STATUS.DONE at the edges around E

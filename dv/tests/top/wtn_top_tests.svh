@@ -30,6 +30,7 @@
     logic error;
     longint unsigned done_edge;
     longint x0;
+    expect_tp_slices(cfg, op == OP_RUN && cfg.mode == 1 ? 0 : slice, slices);
     u_mon.arm();
     command(op, slice, error, done_edge);
     check(!error, {what, ": command refused"});
@@ -87,6 +88,7 @@
   `include "t_random.svh"
   `include "t_los.svh"
   `include "t_phase.svh"
+  `include "t_tp.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -191,25 +193,41 @@
   `WTN_TEST(phase_reset_1, t_phase_reset())
   `WTN_TEST(phase_diag, t_phase_diag())
   `WTN_TEST(phase_refused, t_phase_refused())
+  `WTN_TEST(tp_release, t_tp_release())
+  `WTN_TEST(tp_obs, t_tp_obs())
+  `WTN_TEST(tp_abort, t_tp_abort())
+  `WTN_TEST(tp_reset, t_tp_reset())
+  `WTN_TEST(tp_ate, t_tp_ate())
+  `WTN_TEST(tp_budget, t_tp_budget())
+  `WTN_TEST(tp_otp, t_tp_otp())
+  `WTN_TEST(tp_diag, t_tp_diag())
 
-  // constrained-random sessions, one test name per seed
+  // the test-point KEYON variants share one call
   initial begin
     wait (test_go);
-    if (test_name.len() > 13 && test_name.substr(0, 12) == "random_lbist_") begin
+    if (test_name inside {"tp_keyon", "tp_keyon_los", "tp_keyon_5"}) begin
+      test_claimed = 1;
+      t_tp_keyon();
+      finish_test();
+    end
+  end
+
+  // constrained-random sessions, one test name per seed; the LBIST families share one call, so
+  // that its code exists once
+  function automatic bit name_has_prefix(string prefix);
+    return test_name.len() > prefix.len() && test_name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  initial begin
+    wait (test_go);
+    if (name_has_prefix("random_lbist_") || name_has_prefix("random_los_") || name_has_prefix("random_phase_")
+        || name_has_prefix("random_tp_")) begin
       test_claimed = 1;
       t_random_lbist();
       finish_test();
-    end else if (test_name.len() > 11 && test_name.substr(0, 10) == "random_ate_") begin
+    end else if (name_has_prefix("random_ate_")) begin
       test_claimed = 1;
       t_random_ate();
-      finish_test();
-    end else if (test_name.len() > 11 && test_name.substr(0, 10) == "random_los_") begin
-      test_claimed = 1;
-      t_random_lbist();
-      finish_test();
-    end else if (test_name.len() > 13 && test_name.substr(0, 12) == "random_phase_") begin
-      test_claimed = 1;
-      t_random_lbist();
       finish_test();
     end
   end
