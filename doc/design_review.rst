@@ -393,9 +393,13 @@ each failing case, its severity, the fix and the test or run that covers it.
      - medium
      - TP_ENABLE, reset 0. Clear, the block keeps release 1.0's 8-word record,
        budget and behaviour. Set, it reads the 10-word record with its budget.
-     - Test points are not built. Planned: release 1.0's OTP images and
-       configurations pass unchanged with TP_ENABLE clear, and the budget
-       boundary is tested both ways with it set.
+     - make test-top: every release-1.0 test with TP_ENABLE clear, and
+       tp_release (release-1.0 cases read with TP_ENABLE written 0); tp_budget
+       (the shortest accepted and longest refused KEYON slice at 718, and
+       P = 16, C = 30 accepted with TP_ENABLE clear and refused with it set).
+       make test-unit-seq tp_budget (the boundaries at three CFG_OTP
+       settings both ways) and make test-unit-gold (every test on 8-word and
+       10-word images). make test-model: 610 and 718 at and one below each.
    * - L5
      - In launch-on-shift dom_se falls at the launch edge and the domain
        captures one period later, where launch-on-capture leaves two settle

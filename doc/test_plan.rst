@@ -30,18 +30,54 @@ reference model   make test-model             CRC vectors, PRPG and MISR propert
                                               chain traced from dom_si to dom_so) with a planted
                                               crossing and a planted clock move that must fail,
                                               flops per group, the random_phase aims.
+                                              Test points: the CFG_TP and ATE_TP words, the
+                                              10-word seed record and its CRC with the final
+                                              record at words 10 to 12, the prefetch budgets
+                                              610 and 718 at and one below each, P = 16 and
+                                              C = 30 accepted with TP_ENABLE clear and refused
+                                              with it set, the observation compactor table and
+                                              its package copy, the observation register's mask
+                                              and group rules, slices computed bit by bit from
+                                              the specification on a stand-in core (LOC,
+                                              stagger, short chain, LOS, KEYON), TP_ENABLE
+                                              clear and every point masked both equal to
+                                              release 1.0, DIAG_OBS in LOC and LOS, an X on an
+                                              unmasked point making the MISR unknown in its
+                                              table row's bits and a masked one not, planted
+                                              bad records in the new words, the random_tp
+                                              family.
 ATE model         make test-ate-model         Decompressor against a bit-serial LFSR, seed solver
                                               against the GF(2) rank, compactor modes, framing
                                               edge by edge, mask words against X on ate_so, the
                                               encoding figure. An ATE start with PHASE set is
-                                              refused with K_SMALL from K alone.
+                                              refused with K_SMALL from K alone. ATE_TP
+                                              reaches every capture with TP_ENABLE set and 0
+                                              with it clear, and all ones changes the
+                                              expected ate_so.
 core under test   make test-cut               The core under test's RTL against kyupy on its
                                               netlist, 1,536 random patterns in six capture
-                                              configurations.
+                                              configurations, with dom_tp_en off, one random
+                                              set per batch and one per pattern, every unloaded
+                                              bit and every dom_tp_obs sample at its group's
+                                              last pulse. One shift edge of the scan netlist
+                                              with dom_tp_en 0, all ones and random. On both
+                                              netlists: chains in their groups, every
+                                              observation point reaching flops of its own
+                                              group only, the point table equal to the
+                                              recorded choice and on its flops, and three
+                                              deliberate netlist edits (a flop of another
+                                              group reading a point, a point moved onto
+                                              another group's logic, a point on a scan input
+                                              only) giving the expected result.
 fault coverage    make faultcov               Stuck-at, launch-on-capture and launch-on-shift
                                               transition coverage of the core under test over
-                                              8,192 PRPG patterns, with the launch-on-shift
-                                              pairs clocked shift by shift against the model.
+                                              8,192 PRPG patterns, without test points and
+                                              with the testability analysis' enable sets and
+                                              every observation point, each against the
+                                              requirements' targets, with the launch-on-shift
+                                              pairs clocked shift by shift against the model
+                                              and the simulator checked against kyupy with and
+                                              without points.
 wtn_occ           make test-unit-occ          Pulses per group, phases, trains, masks, stop, mux
                                               switching, parked and restarted tester clock, a
                                               24 MHz tester clock, the stopped-clock threshold,
@@ -76,8 +112,25 @@ wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl agai
                                               refused at, below and above K_MIN
                                               (phase_ate_refuse), PREDICT and the timeline
                                               unchanged (phase_session, phase_full_slice).
+                                              Test points: the shortest accepted and longest
+                                              refused KEYON slice at three CFG_OTP settings
+                                              with TP_ENABLE clear and set (610 / 609 and
+                                              718 / 717 at reset), P = 16 and C = 30, no budget
+                                              check for one slice (tp_budget); sessions with
+                                              stop-on-fail, aborts and ATE ends (tp_session)
+                                              and a diagnostic rerun (tp_diag) with TP_ENABLE
+                                              set. Every row checks the test-point words at
+                                              each slice load, tp_clear exactly at x0 and the
+                                              ATE level.
 wtn_gold          make test-unit-gold         Record order and addresses, CRC, retries, PREADY
-                                              timeout, prefetch and interval budgets.
+                                              timeout, prefetch and interval budgets. Every
+                                              test again with TP_ENABLE set on a 10-word image
+                                              (tp_*), with the test-point words and the
+                                              13-word budget checked; a CRC error and a
+                                              PSLVERR in words 7, 8 and 9 retried from word 0,
+                                              with exhausted retries and final records read
+                                              from word 10 (tp_words); TP_ENABLE clear giving
+                                              enables 0 and an all-ones mask in every row.
 wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an independent MISR,
                                               compactor and PRPG: signatures, masks, final and
                                               interval compares and their timing. With PHASE
@@ -111,7 +164,9 @@ wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_C
                                               segments, APB and network meetings, JTAG resets,
                                               trst_n pulses of 1 to 7.8 ns (trst_pulse),
                                               trst_n with tck parked clearing the SIB bits and
-                                              segments (trst_static).
+                                              segments (trst_static). CFG_TP and ATE_TP in
+                                              segment 3 and DIAG_OBS in segment 2, locked while
+                                              busy, refused in the other segments (net_tp).
 top level         make test-top               The LBIST, diagnosis, ATE and TAP tests below
                                               against the model.
 gate level        make gl (outside CI)        The synthesized netlist in Icarus from X: every
@@ -274,6 +329,44 @@ phase_refused    LAUNCH with every nonzero PHASE tried refused at RUN with
                  with COMP_STATUS.REFUSED at PHASE set, K_SMALL from K alone
                  and K_MIN unchanged; then an ATE session at PHASE 0 against
                  the model.
+tp_keyon,        The KEYON of tp_keyon_32 (32 slices at 256 x 150, each with a
+tp_keyon_los,    control-point set of its own and an observation mask of two
+tp_keyon_5       points) in LOC, in LOS (tp_los_keyon_32) and at PHASE 0x5:
+                 1,282,912 and 1,258,336 cycles, CYCLES = PREDICT, FAIL_MAP 0
+                 against goldens equal to the model's signatures, the last
+                 MISR the model's, dom_tp_en at every edge from each record.
+tp_release       The release 1.0 images of run_slice_7 and keyon_4_short_chain
+                 with CFG_TP set and cleared again, ATE_TP set and every
+                 observation point random: the model's signatures, words 0 to
+                 10 of each record set read once, 11 to 15 never, dom_tp_en 0.
+tp_obs           tp_obs against the model with masked points random, held or
+                 inverted. Five unmasked points inverted alone and one random
+                 make the slice fail. With group 2 masked, group 2's points at
+                 random leave the signature the model's.
+tp_abort         ABORT in FETCH and QUIESCE (dom_tp_en 0) and at 43 edges of
+                 ENTER, SHIFT, CAPTURE, SLICE_END and EXIT of a 2-slice KEYON
+                 with TP_ENABLE set: the timeline and dom_tp_en edge by edge.
+tp_reset         System resets of 1, 2 and 5 cycles at 12 edges from edge 3 to
+                 x0 + 2: dom_tp_en 0 from e1 + 2, CFG_TP and ATE_TP back to 0.
+tp_ate           tp_ate against the model's ate_so with dom_tp_en = ATE_TP from
+                 edge 3 to x0, CFG_TP and ATE_TP refused while busy, ABORT in
+                 ATE. ate_basic with TP_ENABLE clear gives dom_tp_en 0, and
+                 the tp_ate stream with TP_ENABLE clear mismatches.
+tp_budget        KEYON slices of 718 accepted and 717 refused with TP_ENABLE
+                 set, 717 accepted with it clear, 610 accepted clear and
+                 refused set, 609 refused clear. Three slices of 718 with
+                 every prefetched word held 15 cycles and each record read
+                 three times match the model.
+tp_otp           PSLVERR and CRC errors on words 7 to 10 and 12 retried, with
+                 the model's signatures and words 13 to 15 never read. obs_mask
+                 bad on every attempt stops at slice 2 with ERR = OTP and
+                 FAULT.INF, and a bad final record ends the fetch without a
+                 request.
+tp_diag          A stuck-at defect in slice 7 with test points: DIAG, buffer
+                 and DIAG_OBS the model's, DIAG_OBS refused while BUSY, one
+                 wait state, any DIAG_ROW, through SIB2, 0 before and after
+                 CLEAR. diag_stuck with TP_ENABLE clear and points random:
+                 VALID with DIAG_OBS 0.
 ===============  ==============================================================
 
 In a session with LAUNCH = 1 the port monitor checks every LOS window: dom_se
@@ -282,7 +375,17 @@ unmasked group at a+1 and none on masked groups, none at a+2 and a+3, and the
 next shift at a+4. At an exit in a LOS window dom_se is low from x0 to the
 domain reset, no capture follows x0 = a, and the capture completes at x0 = a+1.
 The register tests regs_access and net_access expect CFG_CAPTURE's writable
-mask with bit 21 (LAUNCH).
+mask with bit 21 (LAUNCH), and CFG_TP, ATE_TP and DIAG_OBS with their reset
+values, writable masks, lock while busy, the DIAG_OBS wait state and their
+network segments. Their lists of unmapped and out-of-segment addresses lost
+0x05C, 0x074 and 0x094 and gained 0x078, 0x098 and 0x09C, the only change to a
+release-1.0 expectation.
+
+In every session the port monitor checks dom_tp_en: 0 from e1 + 2 in a reset,
+outside an owned session, with TP_ENABLE clear and before edge 5 (edge 3 in
+ATE), nonzero only with test mode, isolation and dom_rst_n high, changed only
+at edge 5, at a slice load or at ATE edge 3 to ATE_TP, and cleared at x0. The
+timeline check compares it edge by edge with each slice's seed record.
 
 ATE and TAP tests
 -----------------
@@ -517,6 +620,12 @@ command with STAGGER set as well and checks PSLVERR, ERR = CFG,
 IRQ_STATUS.ERR, STATUS.READY and that no request and no OTP read follow. The
 random_lbist and random_ate cases are the same as before LAUNCH was added.
 
+The random_tp seeds (gen_random_case.py --tp) set TP_ENABLE with random
+control-point enables and observation masks per slice, rotate through LOC, LOS
+and PHASE, and aim their disturbances at slice loads and at the observation
+sample edges. They check DIAG_OBS where the case has a diagnosis. The other
+families give the same cases as before.
+
 =========================  ==========================================================
 Disturbance                Stimulus
 =========================  ==========================================================
@@ -612,9 +721,10 @@ random_ate_<n>     One session of gen_ate_case.py with a random CFG_CAPTURE,
                    checked as in ate_session_basic.
 =================  ==============================================================
 
-make test-top runs seeds 1 to 20 of random_lbist, 1 to 8 of random_ate and 1 to
-8 of random_los. make test-top-random SEEDS=n ATE_SEEDS=m LOS_SEEDS=k runs seeds
-1 to n, 1 to m and 1 to k.
+make test-top runs seeds 1 to 20 of random_lbist and 1 to 8 of random_ate,
+random_los, random_phase and random_tp. make test-top-random SEEDS=n
+ATE_SEEDS=m LOS_SEEDS=k PHASE_SEEDS=j TP_SEEDS=i runs seeds 1 to n, m, k, j and
+i.
 
 Cover points
 ------------

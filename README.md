@@ -4,8 +4,9 @@ Watton-LBIST is an in-field logic BIST and scan-compression subsystem for one
 digital domain of a radar transceiver. It drives 160 scan chains of up to 150
 flops from a 64-bit PRPG with phase shifter, compacts them into a 64-bit MISR,
 clocks launch-on-capture or launch-on-shift through four capture groups, shifts
-the groups on either clk_sys edge to halve the supply droop, and runs LBIST sessions
-that are sliced, aborted and timed to the cycle. A tester reaches the same
+the groups on either clk_sys edge to halve the supply droop, switches the
+domain's control and observation test points per slice, and runs LBIST
+sessions that are sliced, aborted and timed to the cycle. A tester reaches the same
 chains through 8 ATE channels with 20x compression, and a failing slice is
 rerun by itself to locate its first failing interval. The RTL is SystemVerilog
 written by hand. The specification is doc/interface.rst.
@@ -53,21 +54,18 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release) | not built |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, gate level |
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
 
-The features of release 1.0, launch-on-shift and staggered shift are built and
-tested at the top level, every limit of the specification is met, no known data
-corruption or hang remains, and make synth, make pnr and make gl pass on this
-RTL, so this commit is a release of release 1.0's features with launch-on-shift
-and staggered shift added. A
-review of release 1.0 had found that the netlist its layout was built from had
-no path from the TAP to the system domain, so that layout had no working ATE
-session and no register-network access (design review R30), and that a system
-reset during an ATE session hung the next ATE session (R26). Both are fixed,
-and the layout below is of the fixed RTL. The second release is not complete:
-test points, the shared PRPG and memory BIST are not built.
+The features of release 1.0, launch-on-shift, staggered shift and test points
+are built and tested at the top level, every limit of the specification is met
+and no known data corruption or hang remains. make synth passes on this RTL.
+The first layout of the test-point RTL missed hold by 0.07 ns at the fast
+corner on a dom_si output (see Synthesis and layout), so make pnr is open for
+this RTL, the test-point lines have no mutant rows yet, and this commit is not
+called a release. The second release is not complete: the shared PRPG and
+memory BIST are not built.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -93,7 +91,7 @@ make test     # register header, reference models, core under test, unit and top
 make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
 make formal   # SymbiYosys proofs of the crossing wrappers, the clock mux, the TAP and the block's invariants
 make coverage # line, branch and cover-point figures of the last tests built with COVERAGE=1
-make test-top-random SEEDS=200 ATE_SEEDS=40 LOS_SEEDS=40 PHASE_SEEDS=40  # more constrained-random seeds than make test-top runs
+make test-top-random SEEDS=200 ATE_SEEDS=40 LOS_SEEDS=40 PHASE_SEEDS=40 TP_SEEDS=40  # more constrained-random seeds than make test-top runs
 ```
 
 The CI entry is `.ci/run`, which installs the packages it uses and runs
@@ -134,6 +132,8 @@ Every figure below was measured by the make target named with it.
 | Launch-on-shift KEYON session of 32 such slices | 1,258,336 cycles | 1,290,000 | make test-top (los_keyon) |
 | ABORT write to isolation release in a LOS window, x0 from a-2 to a+6 | 13 cycles | 24 | make test-top (los_abort) |
 | Final unload to fault_det in a failing LOS slice | 3 cycles | 8 | make test-top (los_diag) |
+| KEYON of 32 slices at 256 x 150 with a control-point set and observation points per slice, LOC and PHASE 0x5 / LOS: every signature the model's, CYCLES = PREDICT | 1,282,912 / 1,258,336 cycles | 1,290,000 | make test-top (tp_keyon, tp_keyon_5, tp_keyon_los) |
+| Prefetch budget at reset CFG_OTP, TP_ENABLE clear / set: shortest KEYON slice accepted, one cycle shorter refused | 610 / 718 cycles | as specified | make test-top (tp_budget) |
 | RUN_SLICE of 256 x 150 with PHASE 0x0, 0x5, 0xA, 0x3 and 0xF: signatures equal to the OTP golden, CYCLES = PREDICT | 40,122 cycles for every PHASE | 40,200 | make test-top (phase_slice) |
 | KEYON of 32 such slices with PHASE 0x5, 0xA, 0x3 and 0xF (0x0 is keyon) | 1,282,912 cycles for every PHASE | 1,290,000 | make test-top (phase_keyon_5, _a, _3, _f) |
 | Domain flops clocked on one clk_sys edge in shift, most on any edge, PHASE 0x0 / 0x5 | 24,017 / 12,017 | none in the requirements | make test-top (phase_slice) |
@@ -145,12 +145,12 @@ Every figure below was measured by the make target named with it.
 | Final unload to fault_det | 3 cycles | 8 | make test-top (slice_defects) |
 | Failing slice with diagnosis enabled: failing session and diagnostic session, each | 40,122 cycles, CYCLES = PREDICT | 40,200 | make test-top (diag_defects) |
 | KEYON of 32 slices with one failing slice, then its diagnostic session | 1,282,912 cycles | 1,290,000 | make test-top (diag_keyon) |
-| Stuck-at coverage of the core under test, 8,192 patterns | 98.35% | at least 95% | make faultcov |
-| Launch-on-capture transition coverage, 8,192 patterns | 89.99% | at least 85% | make faultcov |
-| Launch-on-shift transition coverage, 8,192 patterns | 96.63% | none in the requirements | make faultcov |
+| Stuck-at coverage of the core under test, 8,192 patterns, without / with test points | 98.32% / 98.57% | at least 95% | make faultcov |
+| Launch-on-capture transition coverage, 8,192 patterns, without / with test points | 89.96% / 90.28% | at least 85% | make faultcov |
+| Launch-on-shift transition coverage, 8,192 patterns, without / with test points | 96.59% / 96.73% | none in the requirements | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
-| Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS and 8 PHASE seeds | 44 of 44 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*) |
+| Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
 | Line points of rtl/ reached by the tests | 92.9% | at least 90% | make coverage |
@@ -161,7 +161,13 @@ Every figure below was measured by the make target named with it.
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
-unobserved. Faults on the scan-enable, reset and test-mode logic are not in
+unobserved. Both figures of each row are taken on the netlist with the 32
+control and 32 observation points (27,820 gates, 255,536 faults): without
+points means dom_tp_en at 0 and no point observed, with points means the
+testability analysis' four enable sets in turn over the 32 slices and every
+observation point observed at its group's last capture pulse. Release 1.0's
+netlist without the points (255,444 faults) gave 98.35%, 89.99% and 96.63%; the
+points' own 230 faults lower the figures without points by 0.03 to 0.04. Faults on the scan-enable, reset and test-mode logic are not in
 the list, because the capture netlist ties those signals. The launch-on-shift
 figure uses the same fault list, with the scan state before the last shift edge
 as the launch frame and the loaded pattern as the capture frame. The capture
@@ -212,9 +218,9 @@ None of these targets is part of CI.
 
 | Figure (make synth on the current RTL) | Value |
 |---|---|
-| Cells after synthesis, RAM macros included | 36,726 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 803,610 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.33 / 14.83 / 29.56 ns |
+| Cells after synthesis, RAM macros included | 38,698 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 837,389 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.46 / 14.83 / 29.56 ns |
 | Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 9.79 / 4.32 / 20.54 ns |
 
 The smallest clk_sys setup slack before placement is on the half-period path
@@ -237,31 +243,30 @@ group 2 masked, and a RUN_SLICE of 32 patterns at chain length 12 with PHASE
 0x5, each against the model. On the current RTL it gives 163 passed, 0 failed. It then runs wtn_sync_pulse and wtn_ate alone as netlists from X
 with clk_tst running and parked (8 passed, 0 failed).
 
-make pnr passed on the current RTL (run on a copy whose RTL differed from this
-commit's in one bound checker, which is not part of the netlist): every net
-routed, no router DRC violation, no antenna violation, and setup, hold,
-recovery and removal met at both corners, the half-period paths of staggered
-shift included. The first layout of the staggered-shift RTL, with dom_si given
-the domain's share of a whole period against the falling-phase clock, missed
-setup by 0.09 ns on that clock at the slow corner and hold by 0.27 ns on dom_si
-against the rising-phase clock at the fast corner: the hold delay that dom_si
-needs against the late rising-phase dom_clk ports left no room in the half
-period. The second layout, with the domain's share taken of the half period,
-passed. Release 1.0's layout had a 900 um high die, on which the
-launch-on-shift RTL stopped in global routing with overflow, so the die is
-1,100 um high.
+make pnr ran once on the test-point RTL, on a copy whose wtn_occ still gated
+capture_pulse with two terms that this commit takes out as redundant (functional
+mode and the clk_sys side of the mux). Every net was routed, with no router DRC
+or antenna violation, and setup, recovery and removal were met at both corners,
+but hold was missed by 0.07 ns at the fast corner on clk_mux_sys: dom_si[121],
+driven from the ATE scan-select flop through the scan-in multiplexer, against
+the dom_clk[3] port. syn/check_pnr.py therefore failed it. A second attempt is
+open. The figures of that layout:
 
-| Figure (make pnr on the current RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+| Figure (make pnr, test-point RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
 |---|---|---|---|---|---|---|
-| Setup slack, ns | 2.30 / 4.57 | 14.97 / 15.36 | 29.92 / 30.71 | 6.15 / 9.15 | 0.40 / 3.78 | 15.44 / 19.27 |
-| Hold slack, ns | 0.41 / 0.17 | 0.46 / 0.19 | 0.45 / 0.15 | 1.71 / 0.14 | 9.28 / 7.33 | 1.78 / 0.43 |
+| Setup slack, ns | 1.76 / 4.82 | 14.96 / 15.35 | 29.92 / 30.71 | 6.24 / 9.18 | 0.49 / 3.81 | 17.20 / 19.98 |
+| Hold slack, ns | 0.42 / 0.18 | 0.46 / 0.15 | 0.48 / 0.15 | 1.24 / -0.07 | 8.81 / 7.13 | 1.58 / 0.40 |
 
-Recovery and removal slack are 5.94 and 0.55 ns at the slow corner, 6.13 and
-0.34 ns at the fast one. The flow gives a design area of 928,117 um2 (52 % of
-the core) and 142,028 instances, fill and tap cells included. The smallest hold
-margin is 0.14 ns, at clk_mux_sys at the fast corner, and the smallest setup
-margin 0.40 ns, on the half-period dom_si path of the falling-phase clock at
-the slow corner.
+Recovery and removal slack are 5.31 and 0.87 ns at the slow corner, 5.86 and
+0.36 ns at the fast one. The flow gives a design area of 968,829 um2 (54 % of
+the core). The last layout that passed every check was that of the
+staggered-shift RTL, without test points (setup 0.40 ns at clk_mux_sys_fall,
+hold 0.14 ns at clk_mux_sys, both the smallest margins, 928,117 um2). Its first
+attempt had missed setup by 0.09 ns on the half-period dom_si path and hold by
+0.27 ns on dom_si at the fast corner, and the SDC then gave the domain 30 % of
+the half period on falling-phase dom_si. Release 1.0's layout had a 900 um high
+die, on which the launch-on-shift RTL stopped in global routing with overflow,
+so the die is 1,100 um high.
 
 The flow repairs hold after clock tree synthesis and after global routing on
 estimated wiring, which gave the clock buffers two to three times the delay
@@ -278,6 +283,7 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
+- Test points, open: make pnr missed hold by 0.07 ns at the fast corner on dom_si[121] against the dom_clk[3] port in its first attempt on this RTL (see Synthesis and layout), and that layout's copy still had the two capture_pulse terms that this commit removes. The test-point lines of rtl/ have no rows in dv/mutants/mutants.tsv yet: rows were drawn and run on a working copy, but the run had not ended when this commit was made, so the table holds the 105 rows of the staggered-shift commit, with their lines moved to where the test-point edits put them and rows 30 and 109 on their rewritten lines with the same fault.
 - make ci is above the aim of 30 minutes on 8 cores. Its suites need about 241 minutes of CPU time in all (the mutants 88, the top-level tests 101), so 8 cores cannot finish them in 30 minutes however they are packed. The measured run took 50 minutes on a machine that was also running a layout and make gl.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
@@ -288,6 +294,8 @@ that fail on purpose and do not fail CI.
 - The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
 - make mutants proves rows 41, 83, 87 and 99 equivalent with SymbiYosys and abc pdr from reset, and row 78 with the equiv passes of Yosys, where the requirements name eqy or mcy. eqy pairs registers by name, so it cannot prove a reset value or a register that differs only where it is never read. It failed on the changed register's partition of rows 83 and 99, the table records the same for row 41, and on wtn_top it splits into 30,800 partitions. The pdr proofs start every flop without a reset at zero in both copies and read an x of the RTL as zero, so they do not cover other power-up values of those flops. Row 20 stays waived, within the two that the requirements allow, because pdr:wtn_gold does not decide it in 300 s, nor did it in a trial of 1,200 s.
 - Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is aborted through APB ABORT only (los_abort); QACTIVE, the session watchdog and a system reset inside a LOS window are not tested there. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
+- Test points: the gains of the core under test's points are small (stuck-at +0.25 and launch-on-capture +0.32 points at 8,192 patterns), because the faults left are mostly behind the three masked chains and on row-gap selects that launch-on-capture cannot test, and 64 points mend neither. Only flop data and output nets can carry a point, since the core's RTL names no net inside a unit's logic. The group 1 observation points gain nothing and were chosen by COP observability alone, and control points 16 to 31 each gain one transition fault in the analysis. Each control point was judged alone over 2,048 patterns, and the analysis (about 11 minutes) is not part of CI, which only checks that the generated point table is the recorded choice and that both netlists carry it. The fault simulation does not model aliasing in the observation compactor.
+- Test points: a masked observation point's X is kept out of the MISR by a plain AND, and the proof wtn_fv_mask shows that masked points cannot change the signature, but Verilator and the proof are two-valued. Four-valued evidence is the gate-level run (real X on masked points in Icarus) and the model's four-valued MISR. In the top-level tests an X is stood in for by a value that changes at random every cycle. The dom_tp_en timeline is checked by the top-level monitor and by bound assertions under the seq bench; no unit bench drives wtn_xctl alone. Two gating terms of wtn_occ's capture_pulse (functional mode and the clk_sys side of the mux) were taken out as redundant after hand-made faults on them survived every test, because the sequencer never runs a train in functional mode or off clk_sys.
 - Staggered shift: the reference model has no timing, so the falling-edge shift and unload are checked only by the unit benches and the top-level monitor, all zero-delay. Two interlock terms of wtn_occ (no rising enable in a cycle with a falling one, no falling shift during a capture strobe) act only if the sequencer breaks its own spacing, so no test reaches them, and the term that keeps the falling gate shut while the mux may leave clk_sys is caught only by the phase proof. The falling gate's latch powers up unknown, so a dom_clk port can be held high, not low as before, until the mux output's first high phase in the power-up reset. wtn_occ_inv_chk runs only in the top-level tests, because the unit bench's odd 15,625 ps clock trips its existing high-length check. The capture-train proof stays at PHASE = 0, because it has one clock. wtn_misr clocks all 160 falling-edge sample flops on every falling edge, also for rising-phase groups. The SDC leaves the domain 30 % of the half period (2.3 ns) on the dom_si path of a falling-phase group, because with a whole period's share the first layout could not meet both that setup and the hold that dom_si needs against the rising-phase clocks.
 - The seq unit bench takes the LOC train length from the design's package function, so its LOC pulse expectations are not independent of the design. Its LOS expectations are.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
