@@ -54,7 +54,7 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, gate level |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests; layout, gate level and mutants open |
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
 
@@ -63,8 +63,8 @@ are built and tested at the top level, every limit of the specification is met
 and no known data corruption or hang remains. make synth passes on this RTL.
 The first layout of the test-point RTL missed hold by 0.07 ns at the fast
 corner on a dom_si output (see Synthesis and layout), so make pnr is open for
-this RTL, the test-point lines have no mutant rows yet, and this commit is not
-called a release. The second release is not complete: the shared PRPG and
+this RTL, as is make gl, whose run had not ended, and the test-point lines have
+no mutant rows yet. This commit is therefore not called a release. The second release is not complete: the shared PRPG and
 memory BIST are not built.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
@@ -104,20 +104,13 @@ others leave, with as many rows side by side as the cores and memory allow.
 Every Verilator build takes its measured peak memory, in gigabytes, from one
 pool of the machine's memory less 8 GB (scripts/memory_slots.sh), because CI
 once lost two suites to the kernel's out-of-memory killer when the mutant
-builds and the unit-bench builds ran together. On a clean clone of this
-commit's tests with an empty HOME and 8 cores, .ci/run took 52 minutes
-(make ci 50 minutes, 241 minutes of CPU time), above the aim of 30 minutes, and
-counted 676 passed, 2 failed: the top-level test phase_reset_1, whose bound
-checker wtn_misr_chk did not allow a one-cycle reset, and the test-top step
-with it. That checker was then corrected the way wtn_diag_chk had been. A second
-clean-clone run on the corrected commit, beside another build of the top-level
-bench outside it, lost test-unit-tap's build to the out-of-memory killer with
-5 GB held back from the pool, and timed out the wtn_fv_occ phase proof at its
-limit of 1,200 s (it takes about 2.5 minutes on a quiet machine). The reserve
-was then raised to 8 GB and the proof limit to 2,400 s. Neither change has
-been measured. Outside CI, the whole dv/run_top.sh on the RTL and checkers of
-this commit gave 133 passed, 0 failed, phase_reset_1 included. The machine was not idle during that run: a
-layout (4 cores) ran for its first 30 minutes and make gl for its last 20.
+builds and the unit-bench builds ran together. The project's CI run of the
+staggered-shift commit passed in 2,745 s (46 minutes), above the aim of 30
+minutes. On this commit a clean-clone .ci/run with an empty HOME was started on
+a machine that was also running a layout, make gl and a mutant run; it had not
+ended when this commit was made, so no CI figure of this commit is given. The
+whole dv/run_top.sh on this RTL gave 152 passed, 0 failed outside CI, the 11
+test-point tests and 8 random_tp seeds included.
 
 ## Measured results
 
@@ -153,11 +146,11 @@ Every figure below was measured by the make target named with it.
 | Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.9% | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.4% | at least 90% | make coverage |
-| Cover statements of the test plan hit | 55 of 55 | every one | make coverage |
-| Formal proofs and covers | 16 proved (14 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 95 killed, 9 proved equivalent (4 by eqy, 4 by SymbiYosys from reset, 1 by Yosys), 1 waived, of 105 | every row killed or proved equivalent, at most two waived | make mutants |
+| Line points of rtl/ reached by the tests, staggered-shift commit (not measured on this RTL) | 92.9% | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests, staggered-shift commit (not measured on this RTL) | 98.4% | at least 90% | make coverage |
+| Cover statements of the test plan hit, staggered-shift commit (not measured on this RTL) | 55 of 55 | every one | make coverage |
+| Formal proofs and covers, staggered-shift commit (on this RTL wtn_fv_mask, wtn_fv_occ, wtn_fv_qch and wtn_fv_seq_abort were run and proved, the whole make formal was not) | 16 proved (14 unbounded, 2 bounded), 2 covers reached | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three, staggered-shift commit (the same rows were not all run again on this RTL) | 95 killed, 9 proved equivalent (4 by eqy, 4 by SymbiYosys from reset, 1 by Yosys), 1 waived, of 105 | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -239,9 +232,12 @@ chain length 12 whose MISR, PREDICT, STATUS, FAIL_MAP, ERR and FAULT equal the
 reference model's, an ATE session of 4 patterns at chain length 150, started
 through COMP_CFG, whose 5,880 ate_so care bits equal the model's compacted
 values, a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
-group 2 masked, and a RUN_SLICE of 32 patterns at chain length 12 with PHASE
-0x5, each against the model. On the current RTL it gives 163 passed, 0 failed. It then runs wtn_sync_pulse and wtn_ate alone as netlists from X
-with clk_tst running and parked (8 passed, 0 failed).
+group 2 masked, a RUN_SLICE of 32 patterns at chain length 12 with PHASE
+0x5, and a test-point slice whose masked observation points carry X, each
+against the model. It then runs wtn_sync_pulse and wtn_ate alone as netlists
+from X with clk_tst running and parked. On the staggered-shift RTL, before test
+points, it gave 163 passed, 0 failed and 8 passed, 0 failed. On this commit's
+RTL the run had not ended when this commit was made, so make gl is open for it.
 
 make pnr ran once on the test-point RTL, on a copy whose wtn_occ still gated
 capture_pulse with two terms that this commit takes out as redundant (functional
@@ -284,7 +280,7 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - Test points, open: make pnr missed hold by 0.07 ns at the fast corner on dom_si[121] against the dom_clk[3] port in its first attempt on this RTL (see Synthesis and layout), and that layout's copy still had the two capture_pulse terms that this commit removes. The test-point lines of rtl/ have no rows in dv/mutants/mutants.tsv yet: rows were drawn and run on a working copy, but the run had not ended when this commit was made, so the table holds the 105 rows of the staggered-shift commit, with their lines moved to where the test-point edits put them and rows 30 and 109 on their rewritten lines with the same fault.
-- make ci is above the aim of 30 minutes on 8 cores. Its suites need about 241 minutes of CPU time in all (the mutants 88, the top-level tests 101), so 8 cores cannot finish them in 30 minutes however they are packed. The measured run took 50 minutes on a machine that was also running a layout and make gl.
+- make ci is above the aim of 30 minutes on 8 cores. Its suites need about 241 minutes of CPU time in all (the mutants 88, the top-level tests 101), so 8 cores cannot finish them in 30 minutes however they are packed. The staggered-shift commit's CI run took 46 minutes. The test points add about 4.5 minutes of CPU time to the model tests, one to faultcov, and three top-level KEYON tests of about 5 minutes each.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
