@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Builds and runs one unit bench: dv/unit/run.sh UNIT [--build-only] [test ...]
 # Tests come from dv/unit/UNIT/tests.txt; failures listed in dv/known_issues.txt
-# are reported as known and do not fail the run.
+# are reported as known and do not fail the run. A test stopped by its CPU-time
+# limit or by the wall-clock backstop always fails.
 set -u
 cd "$(dirname "$0")/../.."
 unit=$1
@@ -11,47 +12,68 @@ build="${BUILD:-build}/unit/$unit"
 JOBS=${JOBS:-$(nproc)}
 mkdir -p "$build"
 
+# verilator's c++ builds go through ccache where it is installed
+export OBJCACHE=${OBJCACHE-$(command -v ccache)}
+
+# c++ optimization of the bench (verilator's -Os where empty), unless the caller sets
+# OPT_FAST in MAKEFLAGS, and the cpu seconds of one test, far above the slowest test of
+# the unit. The wall-clock backstop is far above a whole ci run.
+opt=
+cpu_limit=1800
+wall_limit=10800
+
 # bench sources and the checkers bound into it
 sources=("$rtl/wtn_pkg.sv" "$rtl/wtn_tables_pkg.sv" "$rtl"/wtn_*_if.sv dv/unit/wtn_unit_pkg.sv)
 cflags=()
 case $unit in
   occ)
-    checkers=(wtn_occ_chk wtn_sync_chk)
+    checkers=(wtn_occ_chk wtn_occ_inv_chk wtn_sync_chk)
     bench=(dv/unit/occ/occ_tb.sv)
     ;;
   seq)
     checkers=(wtn_seq_chk wtn_qch_chk wtn_xctl_chk)
     bench=(dv/unit/seq/seq_tb.sv)
-    # the bench's c++ takes four times as long to build at -Os
-    cflags=(-CFLAGS -O0)
-    build_memory=3
+    opt=-O1
+    cpu_limit=600
     ;;
   misr)
     checkers=(wtn_misr_chk wtn_prpg_chk)
     bench=(dv/unit/misr/misr_tb.sv)
+    opt=-O1
+    cpu_limit=300
     ;;
   sync)
     checkers=(wtn_sync_chk)
     bench=(dv/unit/sync/sync_tb.sv)
+    opt=-O1
+    cpu_limit=300
     ;;
   tap)
     checkers=(wtn_tap_chk wtn_sync_chk wtn_acc_chk wtn_net_chk)
     bench=(dv/tb/wtn_tb_jtag_pkg.sv dv/unit/tap/tap_tb.sv)
-    # the network tests make one c++ file that takes minutes at -Os
-    cflags=(-CFLAGS -O0)
-    build_memory=6
+    build_memory=2
+    # the bench's main process is one large coroutine, which takes longer to build at -O1
+    # than its tests save
+    opt=-O0
+    cpu_limit=300
     ;;
   diag)
     checkers=(wtn_diag_chk)
     bench=(dv/unit/diag/diag_tb.sv)
+    opt=-O1
+    cpu_limit=300
     ;;
   gold)
     checkers=(wtn_gold_chk)
     bench=(dv/unit/gold/gold_otp_pkg.sv dv/unit/gold/gold_otp.sv dv/unit/gold/gold_tb.sv)
+    opt=-O1
+    cpu_limit=300
     ;;
   ate)
     checkers=(wtn_ate_chk wtn_dec_chk wtn_cmp_chk wtn_sync_chk)
     bench=(dv/unit/ate/ate_tb.sv)
+    opt=-O1
+    cpu_limit=300
     # x from an out-of-range select or an unassigned branch takes a random value per run
     cflags=(--x-assign unique)
     ;;
@@ -64,12 +86,18 @@ for checker in "${checkers[@]}"; do
   sources+=("$rtl/chk/$checker.sv")
 done
 
-# COVERAGE=1 counts lines, branches and cover points, one data file per test and seed
+# COVERAGE=1 counts lines, branches and cover points, one data file per test and seed.
+# Only the points of rtl/ are read, so the bench and the checkers count none.
 coverage=()
 if [[ ${COVERAGE:-0} == 1 ]]; then
-  coverage=(--coverage-line --coverage-user)
+  printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' "coverage_off -file \"$rtl/chk/*\"" \
+    >"$build/coverage.vlt"
+  coverage=(--coverage-line --coverage-user "$build/coverage.vlt")
 fi
 mkdir -p "$build/cov"
+if [[ -n $opt && ${MAKEFLAGS:-} != *OPT_FAST=* ]]; then
+  cflags+=(-MAKEFLAGS "OPT_FAST=$opt")
+fi
 
 # peak memory of the c++ build in gigabytes, measured with coverage counting
 source scripts/memory_slots.sh
@@ -107,8 +135,28 @@ run_test() {
   fi
   args+=(+verilator+coverage+file+"$build/cov/${name}_$seed.dat")
   rm -f "$build/cov/${name}_$seed.dat"
-  timeout 600 "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1
-  if grep -q "^PASS $name" "$log"; then
+
+  # the bench's cycle watchdog judges a hang, the limits only stop a runaway process
+  local status cpu
+  (
+    ulimit -S -t "$cpu_limit"
+    ulimit -H -t $((cpu_limit + 30))
+    timeout "$wall_limit" "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1
+    status=$?
+    # times must not run in a pipeline, whose subshell has no children
+    times >"$build/${name}_$seed.times"
+    exit $status
+  )
+  status=$?
+  cpu=$(tail -1 "$build/${name}_$seed.times" | awk '{ for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); s += 60 * t[1] + t[2] } } END { printf "%.3f", s }')
+  echo "$cpu" >"$build/${name}_$seed.cpu"
+  if [[ $status -eq 124 ]]; then
+    echo "stopped by the wall-clock backstop of $wall_limit s" >>"$log"
+    echo "FAIL $name seed $seed, stopped by the wall-clock backstop of $wall_limit s, see $log"
+  elif [[ $status -eq 152 ]] || { [[ $status -gt 128 ]] && awk -v c="$cpu" -v l="$cpu_limit" 'BEGIN { exit !(c >= l) }'; }; then
+    echo "stopped by the cpu-time limit of $cpu_limit s" >>"$log"
+    echo "FAIL $name seed $seed, stopped by the cpu-time limit of $cpu_limit s, see $log"
+  elif [[ $status -eq 0 ]] && grep -q "^PASS $name" "$log"; then
     echo "PASS $name seed $seed"
   elif grep -q "^unit-$unit $name " dv/known_issues.txt; then
     echo "KNOWN FAIL $name seed $seed: $(grep -m1 "^unit-$unit $name " dv/known_issues.txt | cut -d' ' -f3-)"
@@ -119,10 +167,11 @@ run_test() {
   fi
 }
 export -f run_test
-export unit build
+export unit build cpu_limit wall_limit
 
 # tests run side by side, JOBS at a time
 results=$build/results.txt
+rm -f "$build"/*.cpu
 listed=" $(awk '{print $1}' "dv/unit/$unit/tests.txt" | tr '\n' ' ') "
 while read -r name seed; do
   if [[ ${#selected[@]} -eq 0 || " ${selected[*]} " == *" $name "* ]]; then
@@ -133,6 +182,7 @@ for name in "${selected[@]}"; do
   [[ $listed == *" $name "* ]] || echo "FAIL $name: no such test in dv/unit/$unit/tests.txt" >>"$results"
 done
 grep -v '^PASS ' "$results"
+cat "$build"/*.cpu 2>/dev/null | awk '{ s += $1 } END { printf "tests took %.0f s of cpu\n", s }'
 passed=$(grep -c '^PASS ' "$results")
 failed=$(grep -c '^FAIL ' "$results")
 known=$(grep -c '^KNOWN FAIL ' "$results")

@@ -6,7 +6,20 @@ package wtn_unit_pkg;
                                      input int unsigned t);
     int unsigned length;
     int unsigned start;
-    length = train_length(capture);
+    int unsigned peak;
+    int unsigned sum;
+
+    // train length T from the specification, not from the design's train_length
+    peak = 0;
+    sum  = 0;
+    for (int h = 0; h < NUM_GROUPS; h++) begin
+      if (!capture.group_mask[h]) begin
+        sum += capture.pulses[h];
+        if (capture.pulses[h] > peak) peak = capture.pulses[h];
+      end
+    end
+    length = capture.stagger ? sum : peak;
+
     if (capture.group_mask[g] || t >= length) return 0;
     if (!capture.stagger) return t >= length - capture.pulses[g];
     start = 0;

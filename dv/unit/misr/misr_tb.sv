@@ -365,9 +365,9 @@ module misr_tb;
   int unsigned slices_failing;
   int unsigned intervals_failing;
 
-  function automatic void plan_slice(input int unsigned pattern_count, input int unsigned length,
-                                     input bit diagnostic, input bit match,
-                                     input int fail_interval);
+  function automatic void compute_plan(input int unsigned pattern_count, input int unsigned length,
+                                       input bit diagnostic, input bit match,
+                                       input int fail_interval);
     logic [LFSR_WIDTH-1:0] value;
     pats = pattern_count;
     chain_len = length;
@@ -414,8 +414,22 @@ module misr_tb;
   endtask
 
   // idle cycle: everything outside a sampling window is noise
+  bit idle_hold;
+  bit idle_busy = 0;
+
+  initial begin
+    forever begin
+      wait (idle_busy);
+      idle_before(idle_hold, 0, 'x);
+      idle_busy = 0;
+    end
+  end
+
   task automatic idle(input bit hold_interval);
-    idle_before(hold_interval, 0, 'x);
+    if (idle_busy) $fatal(1, "bench: two idle cycles at once");
+    idle_hold = hold_interval;
+    idle_busy = 1;
+    wait (!idle_busy);
   endtask
 
   // Outside a slice the capture pulses and observation nets are noise. Inside one, pulses come
@@ -485,7 +499,7 @@ module misr_tb;
   endtask
 
   // one slice from its load to its last shift edge, with an optional reset after stop_after cycles
-  task automatic run_slice(input int stop_after);
+  task automatic drive_slice(input int stop_after);
     logic [LFSR_WIDTH-1:0] sequence_state;
     logic [LFSR_WIDTH-1:0] golden;
     int unsigned shifts;
@@ -631,6 +645,53 @@ module misr_tb;
           obs_mask
       );
   endtask
+
+  // Every task call is inlined by the simulator. The tests hand each plan, slice and idle
+  // cycle to one process that holds the only copy of its task, which keeps the bench's C++
+  // small.
+  int slice_stop;
+  bit slice_busy = 0;
+  int unsigned plan_count;
+  int unsigned plan_length;
+  bit plan_diagnostic;
+  bit plan_match;
+  int plan_fail_interval;
+  bit plan_busy = 0;
+
+  task automatic plan_slice(input int unsigned pattern_count, input int unsigned length,
+                            input bit diagnostic, input bit match, input int fail_interval);
+    if (plan_busy) $fatal(1, "bench: two plans at once");
+    plan_count = pattern_count;
+    plan_length = length;
+    plan_diagnostic = diagnostic;
+    plan_match = match;
+    plan_fail_interval = fail_interval;
+    plan_busy = 1;
+    wait (!plan_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (plan_busy);
+      compute_plan(plan_count, plan_length, plan_diagnostic, plan_match, plan_fail_interval);
+      plan_busy = 0;
+    end
+  end
+
+  task automatic run_slice(input int stop_after);
+    if (slice_busy) $fatal(1, "bench: two slices at once");
+    slice_stop = stop_after;
+    slice_busy = 1;
+    wait (!slice_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (slice_busy);
+      drive_slice(slice_stop);
+      slice_busy = 0;
+    end
+  end
 
   function automatic logic [NUM_CHAINS-1:0] random_mask(input int unsigned percent);
     logic [NUM_CHAINS-1:0] mask;

@@ -795,8 +795,8 @@ module seq_tb;
     return capture;
   endfunction
 
-  task automatic random_config(input int unsigned max_slices, input int unsigned max_pats,
-                               input int unsigned max_len);
+  task automatic set_random_config(input int unsigned max_slices, input int unsigned max_pats,
+                                   input int unsigned max_len);
     default_config();
     ctrl_if.cfg.session.mode = $urandom_range(1) ? MODE_KEYON : MODE_SLICE;
     ctrl_if.cfg.session.slices = SLICES_W'($urandom_range(1, max_slices));
@@ -907,7 +907,7 @@ module seq_tb;
   endtask
 
   // checks one LBIST session that reached edge 0, from the trace
-  task automatic check_session(input int unsigned stop_at);
+  task automatic check_trace(input int unsigned stop_at);
     int origin;
     int unsigned count;
     int unsigned pats;
@@ -977,11 +977,11 @@ module seq_tb;
     end
     aborted   = 0;
     abort_rel = plan.abort_edge >= 0 ? plan.abort_edge - origin : -1000;
+    // an abort taken before the exit has started sets ABORTED, also where a + 2 is not
+    // earlier than the undisturbed x0
     if (plan.abort_edge >= 0 && abort_rel >= 2 && abort_rel < exit_edge) begin
-      if (abort_rel + 2 < exit_edge) begin
-        exit_edge = abort_rel + 2;
-        aborted   = 1;
-      end
+      aborted = 1;
+      if (abort_rel + 2 < exit_edge) exit_edge = abort_rel + 2;
     end
     end_edge = exit_edge + 11 + hold;
     check_exit = exit_edge;
@@ -1343,8 +1343,8 @@ module seq_tb;
   endtask
 
   // drives one session from RUN to release, with an optional abort at a chosen edge
-  task automatic run_session(input cmd_op_e op, input int slice, input int abort_after,
-                             output bit refused);
+  task automatic drive_session(input cmd_op_e op, input int slice, input int abort_after,
+                               output bit refused);
     int unsigned start;
     int unsigned limit;
     plan.slices = {};
@@ -1378,6 +1378,183 @@ module seq_tb;
     repeat (4) tick();
   endtask
 
+  // Every task call is inlined by the simulator. The tests hand each session, trace check,
+  // refusal and random configuration to one process that holds the only copy of its task,
+  // which keeps the bench's C++ small.
+  cmd_op_e session_op;
+  int session_slice;
+  int session_abort_after;
+  bit session_refused;
+  bit session_busy = 0;
+  int unsigned check_stop_at;
+  bit check_busy = 0;
+
+  task automatic run_session(input cmd_op_e op, input int slice, input int abort_after,
+                             output bit refused);
+    if (session_busy) $fatal(1, "bench: two sessions at once");
+    session_op = op;
+    session_slice = slice;
+    session_abort_after = abort_after;
+    session_busy = 1;
+    wait (!session_busy);
+    refused = session_refused;
+  endtask
+
+  task automatic check_session(input int unsigned stop_at);
+    if (check_busy) $fatal(1, "bench: two trace checks at once");
+    check_stop_at = stop_at;
+    check_busy = 1;
+    wait (!check_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (session_busy);
+      drive_session(session_op, session_slice, session_abort_after, session_refused);
+      session_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (check_busy);
+      check_trace(check_stop_at);
+      check_busy = 0;
+    end
+  end
+
+  int unsigned ate_check_q;
+  int ate_check_cause;
+  bit ate_check_natural;
+  logic [3:0] ate_check_err;
+  bit ate_check_overrun;
+  bit ate_check_busy = 0;
+  string refusal_name;
+  bit refusal_with_err;
+  bit refusal_busy = 0;
+  int unsigned config_slices;
+  int unsigned config_pats;
+  int unsigned config_len;
+  bit config_busy = 0;
+
+  task automatic check_ate(input int unsigned q, input int cause, input bit natural,
+                           input logic [3:0] want_err, input bit want_overrun);
+    if (ate_check_busy) $fatal(1, "bench: two ate checks at once");
+    ate_check_q = q;
+    ate_check_cause = cause;
+    ate_check_natural = natural;
+    ate_check_err = want_err;
+    ate_check_overrun = want_overrun;
+    ate_check_busy = 1;
+    wait (!ate_check_busy);
+  endtask
+
+  task automatic expect_refusal(input string name, input bit with_err);
+    if (refusal_busy) $fatal(1, "bench: two refusals at once");
+    refusal_name = name;
+    refusal_with_err = with_err;
+    refusal_busy = 1;
+    wait (!refusal_busy);
+  endtask
+
+  task automatic random_config(input int unsigned max_slices, input int unsigned max_pats,
+                               input int unsigned max_len);
+    if (config_busy) $fatal(1, "bench: two configurations at once");
+    config_slices = max_slices;
+    config_pats = max_pats;
+    config_len = max_len;
+    config_busy = 1;
+    wait (!config_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (ate_check_busy);
+      check_ate_trace(ate_check_q, ate_check_cause, ate_check_natural, ate_check_err,
+                      ate_check_overrun);
+      ate_check_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (refusal_busy);
+      drive_refusal(refusal_name, refusal_with_err);
+      refusal_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (config_busy);
+      set_random_config(config_slices, config_pats, config_len);
+      config_busy = 0;
+    end
+  end
+
+  // tests called from several places of the test list
+  int unsigned test_sessions;
+  int unsigned test_max_slices;
+  int unsigned test_max_pats;
+  int unsigned test_max_len;
+  bit test_with_fail;
+  int test_kind;
+  bit session_test_busy = 0;
+  bit diag_test_busy = 0;
+  bit ate_end_test_busy = 0;
+
+  task automatic test_session(input int unsigned sessions, input int unsigned max_slices,
+                              input int unsigned max_pats, input int unsigned max_len,
+                              input bit with_fail);
+    if (session_test_busy) $fatal(1, "bench: two session tests at once");
+    test_sessions = sessions;
+    test_max_slices = max_slices;
+    test_max_pats = max_pats;
+    test_max_len = max_len;
+    test_with_fail = with_fail;
+    session_test_busy = 1;
+    wait (!session_test_busy);
+  endtask
+
+  task automatic test_diag(input int mode);
+    if (diag_test_busy) $fatal(1, "bench: two diagnostic tests at once");
+    test_kind = mode;
+    diag_test_busy = 1;
+    wait (!diag_test_busy);
+  endtask
+
+  task automatic test_ate_end(input int kind);
+    if (ate_end_test_busy) $fatal(1, "bench: two ate end tests at once");
+    test_kind = kind;
+    ate_end_test_busy = 1;
+    wait (!ate_end_test_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (session_test_busy);
+      drive_test_session(test_sessions, test_max_slices, test_max_pats, test_max_len,
+                         test_with_fail);
+      session_test_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (diag_test_busy);
+      drive_test_diag(test_kind);
+      diag_test_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (ate_end_test_busy);
+      drive_test_ate_end(test_kind);
+      ate_end_test_busy = 0;
+    end
+  end
+
   task automatic wait_ready();
     int unsigned waited;
     waited = 0;
@@ -1401,9 +1578,9 @@ module seq_tb;
   endtask
 
   // tests
-  task automatic test_session(input int unsigned sessions, input int unsigned max_slices,
-                              input int unsigned max_pats, input int unsigned max_len,
-                              input bit with_fail);
+  task automatic drive_test_session(input int unsigned sessions, input int unsigned max_slices,
+                                    input int unsigned max_pats, input int unsigned max_len,
+                                    input bit with_fail);
     for (int n = 0; n < sessions; n++) begin
       bit refused;
       random_config(max_slices, max_pats, max_len);
@@ -1473,7 +1650,7 @@ module seq_tb;
   endfunction
 
   // a refused RUN sets ERR = CFG and starts nothing
-  task automatic expect_refusal(input string name, input bit with_err);
+  task automatic drive_refusal(input string name, input bit with_err);
     int unsigned first_entry;
     bit busy_before;
     logic [3:0] err_before;
@@ -2078,8 +2255,10 @@ module seq_tb;
       wait_ready();
       // the first reset comes before the accept, with the domain functional
       reset_length = $urandom_range(n == 0 ? 2 : 1, 5);
+      // disable fork must stop the session's own driver, so it runs here and not in the
+      // process behind run_session
       fork
-        run_session(CMD_RUN, 0, -1, refused);
+        drive_session(CMD_RUN, 0, -1, refused);
         begin
           repeat (n == 0 ? $urandom_range(1, 8) : $urandom_range(10, 300)) tick();
           reset_edge = cycle;
@@ -2283,7 +2462,7 @@ module seq_tb;
   // a failing slice with CFG_DIAG.ENABLE reruns as a diagnostic session of its own;
   // mode 0 locates the failing interval, 1 finds none, 2 and 3 stop on a late or
   // bad interval record, 4 aborts the rerun
-  task automatic test_diag(input int mode);
+  task automatic drive_test_diag(input int mode);
     for (int n = 0; n < 3; n++) begin
       bit refused;
       int failing;
@@ -2485,8 +2664,8 @@ module seq_tb;
   endfunction
 
   // one ate session accepted at edge q and ended by a cause sampled at edge cause
-  task automatic check_ate(input int unsigned q, input int cause, input bit natural,
-                           input logic [3:0] want_err, input bit want_overrun);
+  task automatic check_ate_trace(input int unsigned q, input int cause, input bit natural,
+                                 input logic [3:0] want_err, input bit want_overrun);
     int origin;
     int entered_edge;
     int x0;
@@ -2793,7 +2972,7 @@ module seq_tb;
   endtask
 
   // every end through the abort path, at random points of the session
-  task automatic test_ate_end(input int kind);
+  task automatic drive_test_ate_end(input int kind);
     for (int n = 0; n < 6; n++) begin
       comp_cfg_t request;
       int unsigned q;

@@ -331,8 +331,8 @@ module tap_tb;
   endfunction
 
   // one scan of the selected chain: the open segments send words_in, the SIBs take sibs_next
-  task automatic net_scan(input segments_t words_in, input logic [SIB_COUNT-1:0] sibs_next,
-                          output segments_t words_out, output logic [SIB_COUNT-1:0] sibs_seen);
+  task automatic drive_net_scan(input segments_t words_in, input logic [SIB_COUNT-1:0] sibs_next,
+                                output segments_t words_out, output logic [SIB_COUNT-1:0] sibs_seen);
     logic [1023:0] content;
     logic [1023:0] data_in;
     logic [1023:0] data_out;
@@ -451,7 +451,7 @@ module tap_tb;
   end
 
   // jtag driver: tms and tdi change on the falling edge, tdo is sampled on the rising edge
-  task automatic clock(input logic mode, input logic data, output logic sampled);
+  task automatic drive_clock(input logic mode, input logic data, output logic sampled);
     @(negedge tck);
     tms = mode;
     tdi = data;
@@ -483,8 +483,8 @@ module tap_tb;
   endtask
 
   // shift length bits, leaving through Exit1 on the last one
-  task automatic shift(input logic [1023:0] data_in, input int unsigned length,
-                       output logic [1023:0] data_out);
+  task automatic drive_shift(input logic [1023:0] data_in, input int unsigned length,
+                             output logic [1023:0] data_out);
     logic bit_out;
     data_out = '0;
     for (int unsigned i = 0; i < length; i++) begin
@@ -492,6 +492,77 @@ module tap_tb;
       data_out[i] = bit_out;
     end
   endtask
+
+  // Every task call is inlined by the simulator. The tests hand each tck cycle, shift and
+  // network scan to one process that holds the only copy of the task, which keeps the bench's
+  // C++ small. No two processes drive the tap at once.
+  logic clock_mode;
+  logic clock_data;
+  logic clock_sampled;
+  bit clock_busy = 0;
+  logic [1023:0] shift_in;
+  int unsigned shift_length;
+  logic [1023:0] shift_out;
+  bit shift_busy = 0;
+  segments_t scan_words_in;
+  logic [SIB_COUNT-1:0] scan_sibs_next;
+  segments_t scan_words_out;
+  logic [SIB_COUNT-1:0] scan_sibs_seen;
+  bit scan_busy = 0;
+
+  task automatic clock(input logic mode, input logic data, output logic sampled);
+    if (clock_busy) $fatal(1, "bench: two tck drivers at once");
+    clock_mode = mode;
+    clock_data = data;
+    clock_busy = 1;
+    wait (!clock_busy);
+    sampled = clock_sampled;
+  endtask
+
+  task automatic shift(input logic [1023:0] data_in, input int unsigned length,
+                       output logic [1023:0] data_out);
+    if (shift_busy) $fatal(1, "bench: two shifts at once");
+    shift_in = data_in;
+    shift_length = length;
+    shift_busy = 1;
+    wait (!shift_busy);
+    data_out = shift_out;
+  endtask
+
+  task automatic net_scan(input segments_t words_in, input logic [SIB_COUNT-1:0] sibs_next,
+                          output segments_t words_out, output logic [SIB_COUNT-1:0] sibs_seen);
+    if (scan_busy) $fatal(1, "bench: two network scans at once");
+    scan_words_in = words_in;
+    scan_sibs_next = sibs_next;
+    scan_busy = 1;
+    wait (!scan_busy);
+    words_out = scan_words_out;
+    sibs_seen = scan_sibs_seen;
+  endtask
+
+  initial begin
+    forever begin
+      wait (clock_busy);
+      drive_clock(clock_mode, clock_data, clock_sampled);
+      clock_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (shift_busy);
+      drive_shift(shift_in, shift_length, shift_out);
+      shift_busy = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (scan_busy);
+      drive_net_scan(scan_words_in, scan_sibs_next, scan_words_out, scan_sibs_seen);
+      scan_busy = 0;
+    end
+  end
 
   // Exit1 to Update and back to Run-Test/Idle
   task automatic update_to_idle();
