@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs the SymbiYosys proofs: dv/formal/run.sh [proof ...]
-# A proof is <sby file>:<task>. A proof that fails, errors or times out counts as failed. Only a
-# counterexample of a proof listed in dv/known_issues.txt counts as a known failure.
+# A proof is <sby file>:<task>. A proof that fails, errors or is stopped by a limit counts as
+# failed. Only a counterexample of a proof listed in dv/known_issues.txt counts as a known failure.
 set -u
 cd "$(dirname "$0")"
 shown="${BUILD:-build}/formal"
@@ -33,33 +33,47 @@ if [[ $# -gt 0 ]]; then
   proofs=("$@")
 fi
 
+# Limits are set in cpu time, which a loaded machine does not stretch. Every process of a proof,
+# sby's solvers included, is stopped after CPU_LIMIT seconds of its own cpu, far above the
+# longest measured proof. The wall-clock limit is only a backstop for a process that hangs.
+CPU_LIMIT=${FORMAL_CPU_LIMIT:-1200}
+WALL_LIMIT=${FORMAL_WALL_LIMIT:-10800}
+export CPU_LIMIT WALL_LIMIT
+
+# one proof, reported with its cpu seconds, those of sby and every solver it ran
 run_one() {
   local file=${1%%:*}
   local task=${1#*:}
   local name=${file}${task:+_$task}
   rm -rf "$2/$name"
-  timeout 2400 sby -f "$file.sby" $task -d "$2/$name" >"$2/$name.log" 2>&1
-  local status
+  (
+    ulimit -t "$CPU_LIMIT"
+    timeout "$WALL_LIMIT" sby -f "$file.sby" $task -d "$2/$name"
+  ) >"$2/$name.log" 2>&1
+  local status cpu
   status=$(grep -o 'DONE ([A-Z]*' "$2/$name.log" | tail -1 | cut -d'(' -f2)
-  echo "$name ${status:-TIMEOUT}"
+  # times is a builtin and must not run in a subshell, which has no children
+  times >"$2/$name.times"
+  cpu=$(tail -1 "$2/$name.times" | awk '{ for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); s += 60 * t[1] + t[2] } } END { printf "%.0f", s }')
+  echo "$name ${status:-STOPPED} $cpu"
 }
 export -f run_one
 
 passed=0
 failed=0
 known=0
-while read -r name status; do
+while read -r name status cpu; do
   reason=$(grep -m1 "^formal $name " ../known_issues.txt | cut -d' ' -f3-)
   if [[ $status == PASS ]]; then
     passed=$((passed + 1))
-    echo "PASS $name"
+    echo "PASS $name, $cpu s of cpu"
     [[ -n $reason ]] && echo "  listed as a known issue but passes: $reason"
   elif [[ -n $reason && $status == FAIL ]]; then
     known=$((known + 1))
     echo "KNOWN FAIL $name ($status): $reason"
   else
     failed=$((failed + 1))
-    echo "FAIL $name ($status), see $shown/$name.log"
+    echo "FAIL $name ($status after $cpu s of cpu), see $shown/$name.log"
     grep -m 3 'failed assertion\|ERROR' "$build/$name.log"
   fi
 done < <(printf '%s\n' "${proofs[@]}" | xargs -P 4 -I{} bash -c 'run_one "$1" "$2"' _ {} "$build" | sort)

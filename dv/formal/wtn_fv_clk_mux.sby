@@ -8,7 +8,7 @@ mode prove
 multiclock on
 
 [engines]
-abc pdr
+abc orpos; pdr
 
 [script]
 fast: read_slang -G B_MIN_HALF=4 -G B_MAX_HALF=4 -G RESET_EDGES=4 -G TESTER_RESETS=1 wtn_clk_gate.sv wtn_clk_mux.sv wtn_rst_sync.sv wtn_fv_clk_mux.sv --top wtn_fv_clk_mux

@@ -1,9 +1,10 @@
 [options]
 mode prove
+depth 8
 multiclock on
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang wtn_pkg.sv wtn_tables_pkg.sv wtn_ctrl_if.sv wtn_xctl_if.sv wtn_mask_if.sv wtn_misr_if.sv wtn_occ_if.sv wtn_xctl.sv wtn_misr.sv wtn_fv_mask.sv --top wtn_fv_mask

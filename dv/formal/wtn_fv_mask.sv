@@ -146,4 +146,19 @@ module wtn_fv_mask
     end
   end
 
+  // Every register of the two sides that can hold its value is asserted equal, here or above,
+  // so the proof closes by k-induction.
+  always_comb begin
+    if (started && !rst) begin
+      a_golden_equal : assert (g_side[0].u_misr.golden == g_side[1].u_misr.golden);
+      a_snapshot_equal : assert (g_side[0].u_misr.snapshot == g_side[1].u_misr.snapshot);
+      a_obs_reg_equal : assert (g_side[0].u_misr.obs_reg == g_side[1].u_misr.obs_reg);
+      a_first_unload_equal :
+      assert (g_side[0].u_misr.first_unload == g_side[1].u_misr.first_unload);
+      a_done_equal :
+      assert (g_side[0].misr_if.final_done == g_side[1].misr_if.final_done &&
+          g_side[0].misr_if.interval_done == g_side[1].misr_if.interval_done);
+    end
+  end
+
 endmodule

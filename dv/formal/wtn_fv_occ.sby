@@ -5,8 +5,8 @@ switch_tester_reset
 phase
 
 [options]
-train: mode bmc
-train: depth 24
+train: mode prove
+train: depth 12
 switch: mode prove
 switch_tester_reset: mode prove
 phase: mode prove
@@ -15,10 +15,10 @@ switch_tester_reset: multiclock on
 phase: multiclock on
 
 [engines]
-train: abc bmc3
-switch: abc pdr
-switch_tester_reset: abc pdr
-phase: abc pdr
+train: smtbmc yices
+switch: abc orpos; pdr
+switch_tester_reset: abc orpos; pdr
+phase: abc orpos; pdr
 
 [script]
 train: read_slang wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_fv_occ_gate.sv wtn_occ.sv wtn_fv_occ_train.sv --top wtn_fv_occ_train

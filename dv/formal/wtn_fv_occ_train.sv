@@ -178,4 +178,19 @@ module wtn_fv_occ_train
     end
   end
 
+  // the train state of wtn_occ against the reference, so the proof closes by k-induction
+  always_comb begin
+    if (started) begin
+      a_none_pending : assert (!u_dut.train_pending);
+      if (train_active) begin
+        a_count_equal :
+        assert (u_dut.train_count == train_cycle + 1'b1 &&
+            u_dut.train_active == (train_cycle + 1'b1 < train_length) &&
+            u_dut.train_last == (train_cycle + 1'b1 >= train_length));
+      end else begin
+        a_idle_equal : assert (!u_dut.train_active && !u_dut.train_last);
+      end
+    end
+  end
+
 endmodule

@@ -12,7 +12,7 @@ cover_dst_reset: depth 60
 multiclock on
 
 [engines]
-~cover_dst_reset: abc pdr
+~cover_dst_reset: abc orpos; pdr
 cover_dst_reset: smtbmc yices
 
 [script]

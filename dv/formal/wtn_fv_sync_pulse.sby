@@ -9,7 +9,7 @@ cover: depth 60
 multiclock on
 
 [engines]
-prove: abc pdr
+prove: abc orpos; pdr
 cover: smtbmc yices
 
 [script]

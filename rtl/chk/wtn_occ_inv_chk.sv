@@ -161,7 +161,12 @@ module wtn_occ_inv_chk
     realtime change_time = 0;
     // verilator lint_on PROCASSINIT
 
+    // The concurrent checks sample change_time before the time step, so a runt whose two edges
+    // fall in one time step is caught only by the immediate check in the edge process.
     always @(posedge dom_clk[g] or negedge dom_clk[g]) begin
+      a_level_length :
+      assert (sys_half == 0 || $realtime - change_time >= sys_half)
+      else $error("group %0d level of %0t", g, $realtime - change_time);
       change_time <= $realtime;
     end
 

@@ -4,8 +4,10 @@ module occ_tb;
   import wtn_pkg::*;
   import wtn_unit_pkg::train_pulse;
 
-  localparam int unsigned SYS_PERIOD = 15625;
-  localparam int unsigned SYS_HIGH = 7812;
+  // clk_sys runs 1 ps short of 64 MHz, so that its two levels are equal and no dom_clk level
+  // falls short of the half period that wtn_occ_inv_chk measures
+  localparam int unsigned SYS_PERIOD = 15624;
+  localparam int unsigned SYS_HIGH = SYS_PERIOD / 2;
   localparam int unsigned SYS_LOW = SYS_PERIOD - SYS_HIGH;
   localparam int unsigned TST_HALF = 15625;
   localparam int unsigned SLOW_TST_HALF = 20833;
