@@ -107,6 +107,11 @@ test-unit-tap:
 test-top: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	dv/run_top.sh
 
+# outside ci and run before every release: the 32-slice KEYON runs of dv/run_top.sh's RELEASE_TESTS
+.PHONY: test-release
+test-release: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
+	dv/run_top.sh release
+
 # more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20 LOS_SEEDS=40 TP_SEEDS=40
 SEEDS ?= 20
 ATE_SEEDS ?= 8
@@ -125,7 +130,7 @@ formal:
 	dv/formal/run.sh
 
 # mutants: each row of dv/mutants/mutants.tsv on a copy of rtl/, against its test
-mutants:
+mutants: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
 
 # build-<test> and run-<test> split a test for the mutant runner

@@ -28,7 +28,7 @@ build_bench() {
   take_memory 2
   if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
       --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
-      dv/tests/top/t_watchdog.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
+      dv/tests/top/t_watchdog.vlt dv/tests/top/t_coverage.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
     release_memory
     tail -n 30 "$BUILD/logs/build.log"
     echo "build failed"
@@ -97,15 +97,22 @@ generate_cases() {
   done
   [[ ${#stale[@]} -gt 0 ]] || return 0
 
-  local start=$SECONDS log=$BUILD/logs/case_${stale[0]}.log
-  if [[ $kind == random_* ]]; then
+  # one generator call for the whole group. It removes the file of a case that fails, and a
+  # crash or a kill, which may leave a case half written, drops the group's files
+  local start=$SECONDS log=$BUILD/logs/case_${stale[0]}.log status
+  for name in "${stale[@]}"; do
+    if [[ $kind == random_* ]]; then
+      generator+=("${name##*_}")
+    else
+      generator+=("dv/tests/cases/$name.json" "$CASES/$name")
+    fi
+  done
+  "${generator[@]}" >"$log" 2>&1
+  status=$?
+  if ((status > 1)); then
     for name in "${stale[@]}"; do
-      seed=${name##*_}
-      generator+=("$seed")
+      rm -f "$CASES/$name/$file"
     done
-    "${generator[@]}" >"$log" 2>&1
-  elif ! "${generator[@]}" "dv/tests/cases/${stale[0]}.json" "$CASES/${stale[0]}" >"$log" 2>&1; then
-    rm -f "$CASES/${stale[0]}/$file"
   fi
   for name in "${stale[@]}"; do
     if [[ -f $CASES/$name/$file ]]; then
@@ -118,6 +125,9 @@ generate_cases() {
 }
 export -f generate_cases
 export CASES CASES_FAILED
+
+# numba's compiled kernels, kept for every generator call of the run
+export NUMBA_CACHE_DIR=${NUMBA_CACHE_DIR:-$PWD/$BUILD/numba}
 
 SLICE_CASE=$(case_arg case run_slice_7)
 KEYON_CASE=$(case_arg case keyon_32)
@@ -268,6 +278,11 @@ TESTS=(
   "tp_budget 119 $(case_arg case tp_budget_718)"
   "tp_otp 120 $(case_arg case tp_otp)"
   "tp_diag 121 $TP_DIAG_CASES"
+  "los_qactive 82 $(case_arg case los_mask_0)"
+  "los_watchdog 83 $(case_arg case los_mask_0)"
+  "los_sys_reset_1 84 $(case_arg case los_mask_0) +los_reset_cycles=1"
+  "los_sys_reset_2 85 $(case_arg case los_mask_0) +los_reset_cycles=2"
+  "los_sys_reset_20 86 $(case_arg case los_mask_0) +los_reset_cycles=20"
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
@@ -308,10 +323,30 @@ run_one() {
     fi
   done
   rm -f "$BUILD/cov/$name.dat"
-  timeout 900 "$BUILD/obj/wtn_tb" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" "+verilator+coverage+file+$BUILD/cov/$name.dat" "$@" >"$log" 2>&1
-  echo "$name $((SECONDS - start))" >>"$BUILD/logs/test_times.txt"
-  if grep -q "^RESULT PASS $name " "$log"; then
+
+  # the testbench's cycle watchdog judges a hang. The cpu limit and the wall-clock backstop are
+  # far above any test and only stop a runaway, which fails
+  local status cpu
+  read -r status cpu < <(
+    ulimit -t "$CPU_LIMIT" || {
+      echo "125 0"
+      exit
+    }
+    timeout "$WALL_LIMIT" "$BUILD/obj/wtn_tb" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 \
+      "+verilator+seed+$seed" "+verilator+coverage+file+$BUILD/cov/$name.dat" "$@" >"$log" 2>&1
+    status=$?
+    # times must not run in a pipeline, whose subshell has no children
+    times >"$log.times"
+    tail -1 "$log.times" | awk -v status=$status '{ for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); s += 60 * t[1] + t[2] } printf "%d %.1f\n", status, s }'
+  )
+  echo "$name $((SECONDS - start)) ${cpu:-0}" >>"$BUILD/logs/test_times.txt"
+  if [[ ${status:-125} == 124 ]]; then
+    echo "FAIL $name: stopped by the wall-clock backstop after $WALL_LIMIT s"
+  elif [[ ${status:-125} == 125 ]]; then
+    echo "FAIL $name: no cpu limit could be set"
+  elif ((status > 128)); then
+    echo "FAIL $name: ended by signal $((status - 128)) after $cpu s of cpu, the cpu limit is $CPU_LIMIT s"
+  elif grep -q "^RESULT PASS $name " "$log"; then
     echo "PASS $name"
   else
     local reason
@@ -326,6 +361,16 @@ run_one() {
 export -f run_one
 export BUILD
 
+# cpu seconds of one test and wall seconds, each far above the longest test and a whole ci run
+CPU_LIMIT=${CPU_LIMIT:-3600}
+WALL_LIMIT=${WALL_LIMIT:-10800}
+export CPU_LIMIT WALL_LIMIT
+
+# 32-slice KEYON runs at the other PHASE values, which only repeat the coverage of phase_keyon_5
+# and phase_slice. The argument 'release' selects them (make test-release) and a run without
+# arguments leaves them out.
+RELEASE_TESTS="phase_keyon_a phase_keyon_3 phase_keyon_f"
+
 SELECTED=("$@")
 if [[ ${#SELECTED[@]} -eq 0 ]]; then
   rm -f "$BUILD"/cov/*.dat
@@ -333,7 +378,11 @@ fi
 LIST=()
 for entry in "${TESTS[@]}"; do
   read -r name _ <<<"$entry"
-  if [[ ${#SELECTED[@]} -eq 0 || " ${SELECTED[*]} " == *" $name "* || ($name == random_* && " ${SELECTED[*]} " == *" random "*) ]]; then
+  if [[ ${#SELECTED[@]} -eq 0 && " $RELEASE_TESTS " == *" $name "* ]]; then
+    continue
+  fi
+  if [[ ${#SELECTED[@]} -eq 0 || " ${SELECTED[*]} " == *" $name "* || ($name == random_* && " ${SELECTED[*]} " == *" random "*) ||
+    (" $RELEASE_TESTS " == *" $name "* && " ${SELECTED[*]} " == *" release "*) ]]; then
     LIST+=("$entry")
   fi
 done
@@ -341,7 +390,7 @@ done
 # a selected name with no test fails, so a misspelt test never passes by not running
 UNKNOWN=()
 for name in "${SELECTED[@]}"; do
-  [[ $name == random || $name == --* ]] && continue
+  [[ $name == random || $name == release || $name == --* ]] && continue
   found=0
   for entry in "${LIST[@]}"; do
     [[ ${entry%% *} == "$name" ]] && found=1
@@ -355,7 +404,8 @@ SLOW_CASES+=" capture_stagger_max"
 SLOW_TESTS="diag_keyon keyon los_keyon tp_keyon tp_keyon_los tp_keyon_5 phase_keyon_5 phase_keyon_a phase_keyon_3"
 SLOW_TESTS+=" phase_keyon_f same_slice"
 SLOW_TESTS+=" diag_long diag_defects los_diag phase_diag ate_end_stop net_diag_read ate_end_abort"
-RANDOM_GROUP=4
+RANDOM_GROUP=8
+CASE_GROUP=12
 
 # cases of the selected tests, the longest first, while the testbench builds
 build_bench &
@@ -379,8 +429,10 @@ done
   for name in $SLOW_CASES; do
     [[ -n ${NEEDED[$name]:-} && -n ${KIND[$name]:-} ]] && echo "${KIND[$name]} $name"
   done
-  for name in "${!NEEDED[@]}"; do
-    [[ -z ${KIND[$name]:-} || ${KIND[$name]} == random_* || " $SLOW_CASES " == *" $name "* ]] || echo "${KIND[$name]} $name"
+  for kind in model ate; do
+    for name in "${!NEEDED[@]}"; do
+      [[ ${KIND[$name]:-} == "$kind" && " $SLOW_CASES " != *" $name "* ]] && echo "$name"
+    done | sort | xargs -r -n "$CASE_GROUP" echo "$kind"
   done
 } | xargs -r -d '\n' -n 1 -P "$JOBS" bash -c 'generate_cases $1' _
 wait "$build" || exit 1

@@ -155,16 +155,27 @@ def generate(case_path, outdir, model=None):
     return config, words, period_si, result
 
 
-def main(argv):
-    if len(argv) != 3:
-        print('usage: gen_ate_case.py <case.json> <outdir>', file=sys.stderr)
-        return 2
+def generate_one(path, outdir):
     try:
-        generate(argv[1], argv[2])
+        generate(path, outdir)
     except AteCaseError as error:
-        print(f'gen_ate_case: {argv[1]}: {error}', file=sys.stderr)
-        return 1
-    return 0
+        print(f'gen_ate_case: {path}: {error}', file=sys.stderr)
+        return False
+    return True
+
+
+def main(argv):
+    pairs = argv[1:]
+    if not pairs or len(pairs) % 2:
+        print('usage: gen_ate_case.py <case.json> <outdir> [<case.json> <outdir> ...]', file=sys.stderr)
+        return 2
+    import gen_batch
+    gen_batch.share_simulators()
+    failed = 0
+    for path, outdir in zip(pairs[0::2], pairs[1::2]):
+        if not gen_batch.run_case(generate_one, path, outdir, 'ate_stream.txt'):
+            failed += 1
+    return int(failed > 0)
 
 
 if __name__ == '__main__':

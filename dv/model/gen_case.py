@@ -362,18 +362,32 @@ def write_outputs(outdir, expect, model_lines):
     (outdir / 'plusargs.txt').write_text(f'+case={outdir}\n')
 
 
-def main(argv):
-    if len(argv) != 3:
-        print('usage: gen_case.py <case.json> <outdir>', file=sys.stderr)
-        return 2
+def generate_one(path, outdir):
     try:
-        errors = generate(argv[1], argv[2])
+        errors = generate(path, outdir)
     except (wm.XError, wm.ModelError, ValueError) as error:
-        print(f'gen_case: {argv[1]}: {error}', file=sys.stderr)
-        return 1
+        print(f'gen_case: {path}: {error}', file=sys.stderr)
+        return False
     if errors:
-        print(f'gen_case: {argv[1]}: RUN must refuse: {"; ".join(errors)}')
-    return 0
+        print(f'gen_case: {path}: RUN must refuse: {"; ".join(errors)}')
+    return True
+
+
+def main(argv):
+    pairs = argv[1:]
+    if not pairs or len(pairs) % 2:
+        print('usage: gen_case.py <case.json> <outdir> [<case.json> <outdir> ...]', file=sys.stderr)
+        return 2
+
+    # one process for many cases pays the imports and the netlist simulators' compile once. A
+    # case that fails loses its expect.txt and the others go on.
+    import gen_batch
+    gen_batch.share_simulators()
+    failed = 0
+    for path, outdir in zip(pairs[0::2], pairs[1::2]):
+        if not gen_batch.run_case(generate_one, path, outdir, 'expect.txt'):
+            failed += 1
+    return int(failed > 0)
 
 
 if __name__ == '__main__':

@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 import functools
 import json
+import os
 import random
 import re
 import subprocess
 import sys
 import tempfile
-import time
 import traceback
 import zlib
 from pathlib import Path
@@ -1606,11 +1606,16 @@ def tp_random_family():
         assert f'tp_en {int(index):x} {int(case["tp"]["tp_en"][index], 0):08x}' in model
 
 
+def cpu_seconds():
+    used = os.times()
+    return used.user + used.system + used.children_user + used.children_system
+
+
 def main():
     passed = 0
     failed = 0
     for function in checks:
-        start = time.time()
+        start = cpu_seconds()
         try:
             function()
         except Exception:
@@ -1619,7 +1624,7 @@ def main():
             traceback.print_exc()
         else:
             passed += 1
-            print(f'PASS {function.__name__} ({time.time() - start:.1f} s)')
+            print(f'PASS {function.__name__} ({cpu_seconds() - start:.1f} s of cpu)')
     for note in notes:
         print(f'note: {note}')
     print(f'{passed} passed, {failed} failed')

@@ -87,6 +87,7 @@
   `include "t_mutant_cmd.svh"
   `include "t_random.svh"
   `include "t_los.svh"
+  `include "t_los_end.svh"
   `include "t_phase.svh"
   `include "t_tp.svh"
 
@@ -180,6 +181,11 @@
   `WTN_TEST(los_masks, t_los_masks())
   `WTN_TEST(los_switch, t_los_switch())
   `WTN_TEST(los_abort, t_los_abort())
+  `WTN_TEST(los_qactive, t_los_qactive())
+  `WTN_TEST(los_watchdog, t_los_watchdog())
+  `WTN_TEST(los_sys_reset_1, t_los_sys_reset())
+  `WTN_TEST(los_sys_reset_2, t_los_sys_reset())
+  `WTN_TEST(los_sys_reset_20, t_los_sys_reset())
   `WTN_TEST(los_diag, t_los_diag())
   `WTN_TEST(los_refused, t_los_refused())
   `WTN_TEST(phase_slice, t_phase_slice())
