@@ -13,9 +13,10 @@ run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test: unit-<
                        the equiv passes of Yosys, or pdr:<module> and pdr-macros:<module>, which
                        prove it equivalent to the original from reset with SymbiYosys
 
-MUTANT_WORKERS (4) rows run side by side, MUTANT_JOBS (2) make jobs of a top-level build,
-MUTANT_OPT_FAST (-O0) the c++ optimization of the mutant builds, MUTANT_TIMEOUT (1500) seconds
-for a build or a test run, MUTANT_PROOF_LIMIT (300) seconds for a pdr proof.
+MUTANT_WORKERS (4) rows run side by side, MUTANT_JOBS (2) make jobs of a build, MUTANT_OPT_FAST
+(-O0) the c++ optimization of the mutant builds, MUTANT_CPU_LIMIT (3600) seconds of cpu for each
+process of a build, test or proof, MUTANT_PROOF_LIMIT (300) for each engine of a pdr proof, and
+MUTANT_WALL_LIMIT (21600) seconds for any one command.
 """
 import csv
 import os
@@ -24,6 +25,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -215,22 +217,47 @@ def prove_equivalent(row, work):
 WORKERS = int(os.environ.get("MUTANT_WORKERS", "4"))
 BUILD_JOBS = os.environ.get("MUTANT_JOBS", "2")
 OPT_FAST = os.environ.get("MUTANT_OPT_FAST", "-O0")
-TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1500"))
+CPU_LIMIT = int(os.environ.get("MUTANT_CPU_LIMIT", "3600"))
+WALL_LIMIT = int(os.environ.get("MUTANT_WALL_LIMIT", "21600"))
 BUILD_ROOT = ROOT / os.environ.get("BUILD", "build") / "mutants"
 FAILED = re.compile(r"^(RESULT FAIL |FAIL |%Error|%Fatal)", re.M)
 
 
-def command(args, env, log, cwd=ROOT):
-    # own process group, so a time-out ends the bench and the script around it
-    with open(log, "w") as out:
-        process = subprocess.Popen(args, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+# cpu seconds of the row that this thread runs, summed over its commands
+LEDGER = threading.local()
+
+
+def command(args, env, log, cwd=ROOT, cpu_limit=None, whole=True):
+    # Every process of the command may use cpu_limit seconds of cpu, and the whole command
+    # WALL_LIMIT seconds, far above any measured figure, so a hung mutant ends. A command whose
+    # processes used the limit between them may have had one stopped by it, so it returns None,
+    # which is never a result. whole=False leaves that sum to the caller, for a proof whose
+    # engines run side by side and pass only on a finished proof.
+    limit = cpu_limit or CPU_LIMIT
+    fired = threading.Event()
+
+    def backstop():
+        fired.set()
         try:
-            return process.wait(timeout=TIMEOUT)
-        except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        except ProcessLookupError:
+            pass
+
+    with open(log, "w") as out:
+        process = subprocess.Popen(["prlimit", f"--cpu={limit}", "--"] + list(args), cwd=cwd, env=env,
+                                   stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        timer = threading.Timer(WALL_LIMIT, backstop)
+        timer.start()
+        _, code, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(code)
+    cpu = usage.ru_utime + usage.ru_stime
+    LEDGER.cpu = getattr(LEDGER, "cpu", 0.0) + cpu
+    if fired.is_set() or (whole and cpu >= limit):
+        with open(log, "a") as out:
+            out.write(f"stopped by the runner's limit of {limit} s of cpu or {WALL_LIMIT} s of wall time\n")
+        return None
+    return process.returncode
 
 
 # pdr:<module> rows: the original and the mutated module side by side in one miter, started in
@@ -260,7 +287,6 @@ write_rtlil miter.il
 
 PROOF_SBY = """[options]
 mode prove
-timeout {limit}
 {multiclock}
 
 [engines]
@@ -363,6 +389,13 @@ def proof_wrapper(ports):
     return "\n".join(lines) + "\n", len(clocks) > 1
 
 
+FALLING = re.compile(r"^\s*(parameter \\CLK_POLARITY (1'b?)?0$|cell \$_[A-Z]*DFF[A-Z]*_N)", re.M)
+
+
+def falling_flops(miter):
+    return FALLING.search(miter.read_text()) is not None
+
+
 def prove_from_reset(row, work):
     kind, top = row["test"].split(":", 1)
     kit_read, defines = "", ""
@@ -385,28 +418,53 @@ def prove_from_reset(row, work):
         if match:
             ports.append((match.group(2), int(match.group(1) or 1), match.group(3)))
     wrapper, multiclock = proof_wrapper(ports)
+    # a falling-edge flop needs multiclock, because without it the aiger the engines read has
+    # every flop on the rising edge of one global clock
+    multiclock = multiclock or falling_flops(work / "miter.il")
     (work / "proof.sv").write_text(wrapper)
-    (work / "proof.sby").write_text(PROOF_SBY.format(limit=PROOF_LIMIT,
-                                                     multiclock="multiclock on" if multiclock else ""))
-    status = command(["sby", "-f", "proof.sby"], dict(os.environ), work / "proof.log", cwd=work)
+    (work / "proof.sby").write_text(PROOF_SBY.format(multiclock="multiclock on" if multiclock else ""))
+    status = command(["sby", "-f", "proof.sby"], dict(os.environ), work / "proof.log", cwd=work,
+                     cpu_limit=PROOF_LIMIT, whole=False)
     log = (work / "proof.log").read_text(errors="replace")
     # a time-out, an error or an undecided engine is never a proof
     return "equivalent" if status == 0 and re.search(r"DONE \(PASS, rc=0\)", log) else "not proved"
 
 
+# ccache hits across the rows: every bench builds in a folder laid out as the repository, with
+# the same relative paths, so that the C++ of a mutant differs from the original's only where the
+# mutated module's code does. The headers are written just before the compile and are taken in
+# as precompiled headers, which ccache caches only with this sloppiness.
+SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+
+
 def mutant_env(work):
-    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD=str(work / "build"), COVERAGE="0",
-               JOBS=BUILD_JOBS, OBJCACHE=os.environ.get("OBJCACHE") or shutil.which("ccache") or "")
+    env = dict(os.environ, RTL_DIR="rtl", BUILD="out", COVERAGE="0", JOBS=BUILD_JOBS,
+               OBJCACHE=os.environ.get("OBJCACHE") or shutil.which("ccache") or "")
+    env["CASES"] = str(ROOT / os.environ.get("CASES", "build/cases"))
+    sloppiness = os.environ.get("CCACHE_SLOPPINESS")
+    env["CCACHE_SLOPPINESS"] = f"{sloppiness},{SLOPPINESS}" if sloppiness else SLOPPINESS
+    env["CCACHE_BASEDIR"] = str(BUILD_ROOT)
+    env["CCACHE_NOHASHDIR"] = "1"
     # picked up by the make that verilator starts for the c++ build
     env["MAKEFLAGS"] = f"OPT_FAST={OPT_FAST}" if OPT_FAST else ""
     return env
 
 
-def apply(row, work):
-    # the original is copied too, so that a proof compares the mutant with the same revision
+def lay_out(work):
+    # Every other top-level entry of the repository is linked beside the copy of rtl/, because
+    # benches read files such as the documentation's constant tables by their relative paths.
+    # build/ is linked too, for the memory pool's locks and the model cases.
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "gold")
     shutil.copytree(work / "gold", work / "rtl")
+    for entry in sorted(ROOT.iterdir()):
+        if entry.name not in ("rtl", ".git"):
+            (work / entry.name).symlink_to(entry)
+
+
+def apply(row, work):
+    # the original is copied too, so that a proof compares the mutant with the same revision
+    lay_out(work)
     target = work / row["file"]
     lines = target.read_text().splitlines()
     hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
@@ -441,13 +499,44 @@ def bench_failed(work, test, output):
     else:
         logs = [f"top/logs/{name}.log" for name in re.findall(r"^FAIL (\w+): ", output, re.M)]
     for log in logs:
-        path = work / "build" / log
+        path = work / "out" / log
         if path.exists() and FAILED.search(path.read_text(errors="replace")):
             return True
     return False
 
 
+def bench(test):
+    # the build that a test runs in: unit-<name> or top
+    return test.partition(":")[0] if test.startswith("unit-") else "top" if test.startswith("top:") else None
+
+
+def warm(name, tests):
+    # The original bench, built once with the flags of the mutant builds, fills ccache for them.
+    # Each test named by a row then runs on it, because a row counts as killed only by a test
+    # that passes on the original.
+    LEDGER.cpu = 0.0
+    work = BUILD_ROOT / f"original-{name}"
+    lay_out(work)
+    env = mutant_env(work)
+    status = command(test_commands(f"{name}:" if name.startswith("unit-") else "top:")[0], env,
+                     work / "build.log", cwd=work)
+    passing = set()
+    for number, test in enumerate(tests):
+        if status == 0 and command(test_commands(test)[1], env, work / f"run_{number}.log", cwd=work) == 0:
+            passing.add(test)
+    for folder in (work / "out").glob("**/obj"):
+        shutil.rmtree(folder, ignore_errors=True)
+    return {"status": status, "cpu": LEDGER.cpu, "passing": passing, "tests": len(tests)}
+
+
 def run_one(row):
+    LEDGER.cpu = 0.0
+    result = run_row(row)
+    result["cpu"] = LEDGER.cpu
+    return result
+
+
+def run_row(row):
     result = {"verdict": "", "build": 0.0, "test": 0.0}
     if row["test"].startswith("waived"):
         result["verdict"] = "waived"
@@ -460,11 +549,10 @@ def run_one(row):
         result["verdict"] = "line gone"
         return result
     if row["test"].startswith(("eqy:", "equiv:", "pdr:", "pdr-macros:")):
-        start = time.monotonic()
         prove = {"eqy": prove_equivalent, "equiv": prove_structural}.get(row["test"].split(":")[0],
                                                                          prove_from_reset)
         result["verdict"] = prove(row, work)
-        result["test"] = time.monotonic() - start
+        result["test"] = LEDGER.cpu
         return result
     commands = test_commands(row["test"])
     if commands is None:
@@ -473,18 +561,16 @@ def run_one(row):
     build, test = commands
     env = mutant_env(work)
 
-    start = time.monotonic()
-    status = command(build, env, work / "build.log")
-    result["build"] = time.monotonic() - start
+    status = command(build, env, work / "build.log", cwd=work)
+    result["build"] = LEDGER.cpu
     if status != 0:
-        result["verdict"] = "does not build" if status is not None else "build time-out"
+        result["verdict"] = "does not build" if status is not None else "build stopped by a limit"
     else:
-        start = time.monotonic()
-        status = command(test, env, work / "run.log")
-        result["test"] = time.monotonic() - start
+        status = command(test, env, work / "run.log", cwd=work)
+        result["test"] = LEDGER.cpu - result["build"]
         output = (work / "run.log").read_text(errors="replace")
         if status is None:
-            result["verdict"] = "time-out"
+            result["verdict"] = "test stopped by a limit"
         elif status == 0:
             result["verdict"] = "SURVIVED"
         elif bench_failed(work, row["test"], output):
@@ -493,9 +579,14 @@ def run_one(row):
             result["verdict"] = "no verdict"
 
     # the logs stay, the objects go, because a top-level build takes about 200 MB
-    for folder in (work / "build").glob("**/obj"):
+    for folder in (work / "out").glob("**/obj"):
         shutil.rmtree(folder, ignore_errors=True)
     return result
+
+
+def notify(condition):
+    with condition:
+        condition.notify_all()
 
 
 def cost(row):
@@ -509,8 +600,51 @@ def run(selection):
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
     order = sorted(range(len(rows)), key=lambda i: cost(rows[i]))
+    benches = sorted({bench(r["test"]) for r in rows} - {None}, key=lambda name: name != "top")
+    # The original builds go first. A worker then takes the first row whose bench is built, so
+    # that no worker waits for a build that waits for memory.
+    pending = [rows[i] for i in order]
+    done = {}
+    ready = threading.Condition()
     with ThreadPoolExecutor(max(1, WORKERS)) as pool:
-        done = dict(zip(order, pool.map(run_one, [rows[i] for i in order])))
+        warming = {name: pool.submit(warm, name, sorted({r["test"] for r in rows if bench(r["test"]) == name}))
+                   for name in benches}
+        for future in warming.values():
+            future.add_done_callback(lambda _: notify(ready))
+
+        def next_row():
+            with ready:
+                while True:
+                    if not pending:
+                        return None
+                    for row in pending:
+                        name = bench(row["test"])
+                        if name is None or warming[name].done():
+                            pending.remove(row)
+                            return row, name and row["test"] in warming[name].result()["passing"]
+                    ready.wait()
+
+        def worker():
+            while (picked := next_row()) is not None:
+                row, passing = picked
+                if bench(row["test"]) and not passing:
+                    done[id(row)] = {"verdict": "test fails on the original", "build": 0.0, "test": 0.0,
+                                     "cpu": 0.0}
+                else:
+                    done[id(row)] = run_one(row)
+                result = done[id(row)]
+                print(f"row {row['id']} {result['verdict']}, {result['cpu']:.0f} s of cpu", flush=True)
+
+        for future in [pool.submit(worker) for _ in range(max(1, WORKERS))]:
+            future.result()
+        warmed = {name: future.result() for name, future in warming.items()}
+    done = {index: done[id(rows[index])] for index in range(len(rows))}
+    warm_cpu = sum(w["cpu"] for w in warmed.values())
+    for name in benches:
+        status = warmed[name]["status"]
+        print(f"original {name} {'built' if status == 0 else 'did not build'}, "
+              f"{len(warmed[name]['passing'])} of {warmed[name]['tests']} named tests pass, "
+              f"cpu {warmed[name]['cpu']:.0f} s")
     killed = waived = equivalent = by_pdr = by_yosys = 0
     for index, row in enumerate(rows):
         result = done[index]
@@ -522,8 +656,10 @@ def run(selection):
         by_yosys += verdict == "equivalent" and row["test"].startswith("equiv:")
         test = "waived" if row["test"].startswith("waived") else row["test"]
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} "
-              f"build {result['build']:.0f} s test {result['test']:.0f} s {test}")
-    print(f"{len(rows)} rows in {time.monotonic() - started:.0f} s with {WORKERS} workers")
+              f"build {result['build']:.0f} s test {result['test']:.0f} s of cpu {test}")
+    row_cpu = sum(result.get("cpu", 0.0) for result in done.values())
+    print(f"{len(rows)} rows in {time.monotonic() - started:.0f} s with {WORKERS} workers, "
+          f"{row_cpu + warm_cpu:.0f} s of cpu ({warm_cpu:.0f} s of it in the original builds)")
     print(f"{waived} waived, listed with their reasons in {TABLE.relative_to(ROOT)}")
     # waivers past the requirements' limit fail the run
     over = max(0, waived - WAIVER_LIMIT)
