@@ -6,7 +6,9 @@ who had no part in it. They worked concrete cases through it and reported the
 faults they could show. A second review of the plan added R14 to R17. A review
 of release 1.0 as a whole added R26 to R35. The plan of the second release was
 reviewed by reading, against the requirements and release 1.0's specification
-and constraints, before its design work, and added L1 to L5. The table keeps
+and constraints, before its design work, and added L1 to L5. A review of the
+launch-on-shift, staggered-shift and test-point work as landed, and of a CI run
+of it, added L6 to L10. The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
 .. list-table::
@@ -411,7 +413,66 @@ each failing case, its severity, the fix and the test or run that covers it.
      - The specification states the single-cycle dom_se fall as an integration
        rule, and the block's constraints time dom_se as a single-cycle output
        with no exception. An exit or abort at a LOS window clears dom_se at x0.
-     - Top-level tests los_abort (ABORT at every edge from a-2 to a+4 of a LOS
+     - Top-level tests los_abort (ABORT at every edge from a-2 to a+6 of a LOS
        window, domain reset seen with dom_se low) and the monitor's LOS window
        checks in every LOS session. make synth and make pnr time dom_se as a
        single-cycle output.
+   * - L6
+     - A clean-clone CI run took 2,990 s on 8 cores and about 363 CPU-minutes
+       (mutants 145, top-level tests 129, formal 24, the misr unit bench 21,
+       model tests 10). On a 2-core machine it cannot end within the 120
+       minutes a run is given.
+     - high
+     - The cost was cut, no check was dropped. The unit and top-level benches
+       count coverage in rtl/ only, the unit benches run their heavy tasks in
+       processes of their own instead of inlining them at every call, model
+       cases are made in groups by one generator process, the proofs use
+       cheaper engines, and the mutant builds go through ccache in folders laid
+       out like the repository. Three 32-slice KEYON runs at PHASE 0xA, 0x3 and
+       0xF moved to make test-release, run before every release. The limit of
+       150 CPU-minutes is not met yet (see the README).
+     - The CPU time per suite of a clean-clone .ci/run, in the README.
+   * - L7
+     - CI failed under its own load. Two 32-slice sessions of the seq unit
+       bench were killed by a 600 s wall-clock limit with empty logs, and a
+       loaded run had timed out a proof before.
+     - high
+     - Every wall-clock limit of the tests, proofs and mutant runs is replaced
+       by a CPU-time limit far above the measured figure, with a wall-clock
+       backstop of 3 hours or more. A hang is judged by the benches' cycle
+       watchdogs, and a stop by a limit is a failure with its own line.
+     - make test-unit-seq, 83 of 83 with four busy loops beside it. A copy of
+       dv/unit/run.sh with a 5 s limit reported the stop as a failure. The
+       clean-clone .ci/run in the README.
+   * - L8
+     - At the top level a launch-on-shift window was ended only by APB ABORT. A
+       wrong abort edge, dom_se left high into the domain reset or a late
+       isolation release after QACTIVE, the session watchdog or a system reset
+       in a LOS window would not have been seen.
+     - medium
+     - None in the RTL. All 90 sessions matched the specification. The
+       specification does not fix dom_se, dom_rst_n and dom_clk at e1 and
+       e1 + 1 of a system reset, which is listed in the README.
+     - Top-level tests los_qactive, los_watchdog, los_sys_reset_1,
+       los_sys_reset_2 and los_sys_reset_20, each with x0 or e1 at every edge
+       from a-2 to a+6 of two LOS windows and a RUN_SLICE against the model
+       after.
+   * - L9
+     - The seq unit bench took the launch-on-capture train length from the
+       design's package function, so a wrong function would have passed it.
+     - medium
+     - The bench computes the train length T from the specification's rule.
+     - make test-unit-seq. A wrong train_length (the peak also with stagger),
+       applied to a copy of the package, failed 45 of its 83 tests.
+   * - L10
+     - wtn_occ_inv_chk did not run under the occ unit bench, whose odd clock
+       period tripped its high-length check. Bound there, it also missed a
+       runt whose two edges fall in one time step, because its concurrent
+       length checks sample the last edge's time before the step.
+     - medium
+     - The occ bench runs at 15,624 ps, the period of the top-level bench, and
+       binds wtn_occ_inv_chk. The checker gained a_level_length, which measures
+       every dom_clk level at the edge that ends it.
+     - make test-unit-occ, 70 of 70 with the checker. A gate latch opened
+       while the clock is high, applied to a copy, failed all 70 tests on
+       a_level_length.

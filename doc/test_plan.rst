@@ -286,6 +286,28 @@ los_abort        ABORT with x0 at every edge from a-2 to a+6 of five LOS
                  release within 24 cycles, dom_se low for the two edges before
                  the domain reset, no capture after x0 = a and the capture
                  completed at x0 = a+1.
+los_qactive      QACTIVE from the domain with WAKE_ABORT set, first sampled
+                 so that x0 falls at every edge from a-2 to a+6 of LOS windows
+                 5 and 15 of a 16-pattern slice at C = 1: every port edge by
+                 edge, CYCLES, PREDICT and the port count, domain reset and
+                 isolation release within 24 cycles of a, dom_se low for the
+                 two edges before the domain reset, STATUS.ABORTED without
+                 PASS or WAKE_SEEN, FAIL and FAULT.DET only for a compared
+                 slice, then los_mask_0 against the model.
+los_watchdog     The shift counter held by a testbench force in window 0, so
+                 that the watchdog's x0 falls at every edge from a-2 to a+6 of
+                 windows 5 and 15 at C = 8: the same abort-path checks on the
+                 delayed timeline, ERR = WATCHDOG, FAULT.INF, fault_inf rising
+                 between PREDICT and E, IRQ_STATUS.DONE and ERR, then
+                 los_mask_0 against the model.
+los_sys_reset_1  A system reset of 1, 2 or 20 cycles whose first sampled edge
+los_sys_reset_2  e1 falls at every edge from a-2 to a+6 of windows 5 and 15 at
+los_sys_reset_20 C = 1: the undisturbed slice up to e1 - 2, qreq_n high and
+                 isolation, hold, test mode and bypass set from e1 - 1, dom_se,
+                 dom_rst_n, dom_tp_en, the fault lines and irq low from e1 + 2,
+                 every dom_clk free-running from e1 + 3, the release edges, the
+                 registers at their reset values, then los_mask_0 against the
+                 model.
 los_diag         A stuck-at and a slow-to-rise testbench defect in a LOS slice
                  with diagnosis: fault_det within 8 cycles of the last unload,
                  DIAG and the capture buffer equal to the model.
@@ -832,14 +854,20 @@ ate_short only the channels whose chains are all masked carry known values.
 Formal
 ------
 
-make formal runs the SymbiYosys proofs of dv/formal with abc pdr, so every
-result is unbounded, except the two marked bounded in the table, which are
-bounded model checks to the depth given there. Each proof reads one unit and a formal wrapper with
+make formal runs the SymbiYosys proofs of dv/formal with abc pdr, where a
+proof has several assertions on their OR (abc orpos), and the mask and
+capture-train proofs by k-induction with smtbmc and yices at depths 8 and 12,
+closed by lemma assertions that tie the two MISR copies together and the train
+counters to the harness' reference. Every result is unbounded except
+wtn_fv_seq_abort, a bounded model check to 80 edges. Each proof reads one unit and a formal wrapper with
 read_slang. The clocks are free inputs under multiclock on, and a clock is
 assumed to change at least every so many solver steps, which sets the clock
 ratios below. Both sides are reset together at power-up, and afterwards every
 reset is free within the rule given for it. A proof that fails, ends in an
-error or has not finished after 2,400 s counts as failed. The target runs
+error or is stopped by its limit counts as failed. The limit is 1,200 s of CPU
+time for each process of the proof, solvers included, with a wall-clock
+backstop of 3 hours, so a loaded machine does not stop a proof that a quiet one
+finishes. The target runs
 four proofs at a time and prints 'N passed, N failed'. Only a counterexample of a
 proof listed in dv/known_issues.txt is reported as a known failure.
 
@@ -905,9 +933,9 @@ wtn_fv_tap             State equal to a reference 1149.1     tck free, trst_n as
                        in Shift-IR and Shift-DR, the
                        network strobes, and trst_n low
                        forcing Test-Logic-Reset at once.
-wtn_fv_occ train       Every capture train gives each        One clk_sys, with the dom_clk      proved to
-                       unmasked group its PULSES count, in   gates and the mux replaced by      24 edges
-                       the cycles t >= T - n_g when the      stand-ins that pass each enable    (bounded)
+wtn_fv_occ train       Every capture train gives each        One clk_sys, with the dom_clk      proved
+                       unmasked group its PULSES count, in   gates and the mux replaced by
+                       the cycles t >= T - n_g when the      stand-ins that pass each enable
                        groups pulse together and in the      to the next edge. Any valid
                        order 0 to 3 when staggered, a        CFG_CAPTURE, held. A capture only
                        masked group none, and no pulse       with no train busy, no shift or
@@ -979,9 +1007,9 @@ The proofs wtn_fv_occ train, wtn_fv_qch and wtn_fv_seq_abort have
 one clock, so a step there is one clk_sys edge. wtn_fv_occ train replaces the
 gates and the mux by stand-ins in dv/formal/wtn_fv_occ_gate.sv, so dom_clk
 holds the enables that the next clk_sys edge pulses, and the switch tasks check
-the real gates and mux without the train model. A capture train lasts at most
-16 cycles, so the 24 edges from power-up cover every train that starts at the
-first capture after the reset, together with any stop or reset strobe in it.
+the real gates and mux without the train model. The train proof is unbounded: the
+induction closes at depth 12 with lemmas that equate the train counters of
+wtn_occ with those of the harness' reference train.
 The abort proof starts from the power-up reset, whose lockout lasts about 30
 edges, so every ABORT that completes by edge 66 is followed to its isolation
 release within the 80 edges. Such an ABORT is reached in every phase but
@@ -992,7 +1020,7 @@ Q-Channel denial, exit and second entry. The mask proof takes any chain mask
 through the mask load of wtn_xctl.
 
 These proofs have twins in their own bound checkers: a_train_pulse,
-a_high_length and a_low_length in wtn_occ_inv_chk, the Q-Channel and order
+a_high_length, a_low_length and a_level_length in wtn_occ_inv_chk, the Q-Channel and order
 properties under their formal names in wtn_qch_inv_chk, a_abort_figure and
 a_abort_limit in wtn_seq_inv_chk, and a_feed_masked and a_step_from_feed in
 wtn_mask_inv_chk. The occ twin counts the rising edges of each dom_clk and
@@ -1054,6 +1082,14 @@ wtn_fv_mask            dom_so taken without the chain mask         a_compactor_e
 wtn_fv_mask            chain mask shifted by one chain             a_compactor_equal
 =====================  ==========================================  ========================
 
+After the move of the mask and train proofs to k-induction and of the
+multi-assertion proofs to abc orpos, five of these bugs were applied again to
+copies. The stagger offset failed a_train_pulse, the LOS train length from the
+LOC train_length failed a_count_equal (a train lemma), the falling enable
+without the interlock failed a_gates_apart, and dom_so taken without the chain
+mask failed a_compactor_equal. The ignored stop strobe was run at depth 4 only,
+where the proof ended undecided, which make formal counts as a failure.
+
 Three deliberate test bugs in the clock path were not caught by
 a_level_length: the group gate latch replaced by an AND, the group enables no
 longer masked by their own side of the mux, and QUIET_EDGES of 1. A solver step
@@ -1106,14 +1142,14 @@ original side is a copy of rtl/ taken together with the mutated one. In a pdr
 proof the wrapper holds every input whose name contains rst or reset asserted
 (low where the name ends in _n) until every clock input, found by its name
 (clk, tck, clk_sys, a_clk and the like), has risen once from low, and from then
-on asserts that the outputs of the two copies agree. With more than one clock
-the proof runs with multiclock on. A flop without a reset starts at zero in
+on asserts that the outputs of the two copies agree. With more than one clock,
+or a flop on the falling edge, the proof runs with multiclock on. A flop without a reset starts at zero in
 both copies, and an x of the RTL reads as zero in both. In a trial run an x
 left in the miter was taken for a don't-care by the optimizer and hid a real
 difference, so every x is removed before any optimization that is not -keepdc.
-A pdr proof may take MUTANT_PROOF_LIMIT seconds (300). A counterexample, an
-error or a time-out leaves the row not proved, and make mutants counts it as
-failed.
+Each engine of a pdr proof may take MUTANT_PROOF_LIMIT seconds of CPU time
+(300). A counterexample, an error or a stop by a limit leaves the row not
+proved, and make mutants counts it as failed.
 
 Each proof kind was first run on rows that tests kill, to show that it finds a
 difference: pdr on rows 40 (wtn_ate), 50 (wtn_net) and 62 (wtn_seq_cmd),
@@ -1141,6 +1177,13 @@ Row    Test                  Why no test can kill it
                              ignores A_BIST_REN
 99     pdr:wtn_seq_cmd       refused is read only in CMD_ANSWER, and every path
                              there writes it first
+131    waived                job_tp is written when every record-set fetch
+                             starts and read only while that fetch runs.
+                             pdr:wtn_gold did not decide it in 300 s.
+142    pdr:wtn_misr          the reset and the slice load also clear obs_data,
+                             so the compactor input is 0 whatever obs_step holds
+143    equiv:wtn_misr        the widened loop's extra pass reads past the end of
+                             obs_data
 =====  ====================  ==================================================
 
 Rows 2, 4, 15, 16, 17, 21 and 22 had left the table when their lines were
@@ -1189,12 +1232,35 @@ a loop whose extra pass writes past the end of the chain vector and is proved
 equivalent by eqy. The other rows are killed by the occ, misr, seq and tap
 unit tests named with them.
 
-make mutants builds each mutant copy without coverage counting, through ccache
-and with the C++ compiled at -O0 (MUTANT_OPT_FAST), and runs MUTANT_WORKERS rows
-side by side with MUTANT_JOBS make jobs each. A row counts as killed only when
-the test's own log shows a bench, checker or cycle-watchdog failure, so a
-time-out or a crash is never a kill. The runner prints each row's build and
-test time. The ATE unit bench takes the decompressor phase shifter from the
+The test-point lines got rows 122 to 186 from the 'new' command. Row 139 left
+at once, because its mutant does not pass lint. Row 131 is waived, which with
+row 20 makes the two that the requirements allow. Row 142 is proved by
+pdr:wtn_misr, which needs multiclock on for wtn_misr's falling-edge flops, and
+rows 140 and 147, which tests kill, end not proved under the same proof. Row
+143 is proved by equiv:wtn_misr. The others are killed by the misr, gold, diag,
+tap, seq and occ unit tests named with them. Row 32 has the same line and fault
+as row 100, and both stay.
+
+Row 36 named unit-seq:ate_wake until the seq bench's heavy tasks moved into
+processes of their own. That changed the order of the random draws within a
+time step, so each seed now draws other stimulus, and ate_wake seed 48 no
+longer reaches the fault. Run against the whole seq bench, the mutant failed
+ate_overrun, ate_watchdog_enter, ate_watchdog_capture, tp_session and
+tp_ate_tp, and the row now names ate_overrun.
+
+make mutants builds each bench once from the original RTL first, runs every
+test the rows name on it, and fails a row whose test does not pass there. Each
+mutant is then built in a folder laid out like the repository, with its copy of
+rtl/ and links to everything else, so the generated C++ is the original's but
+for the mutated module, and ccache compiles only what differs. The builds have
+no coverage counting and their C++ is compiled at -O0 (MUTANT_OPT_FAST).
+MUTANT_WORKERS rows run side by side with MUTANT_JOBS make jobs each, and a
+worker takes a row whose bench is already built before one that would wait for
+a build. A row counts as killed only when the test's own log shows a bench,
+checker or cycle-watchdog failure, so a crash or a stop by a limit is never a
+kill. Each process of a build or test may take MUTANT_CPU_LIMIT seconds of CPU
+time (3,600), with a wall-clock backstop of MUTANT_WALL_LIMIT (21,600 s) per
+command. The runner prints each row's build and test CPU time. The ATE unit bench takes the decompressor phase shifter from the
 constant tables of the documentation, so an error in the RTL table is caught
 there. The misr unit bench still takes the PRPG shifter and space-compactor
 tables from the RTL package, so only the model-based top-level tests catch an
