@@ -1164,12 +1164,12 @@ Row    Test                  Why no test can kill it
 20     waived                job_slot is written when every job starts and read
                              only while a job runs. pdr:wtn_gold did not decide
                              it in 300 s, nor in a trial of 1,200 s.
-25     eqy:wtn_dec           the widened loop's extra pass writes nothing
+25     equiv:wtn_dec         the widened loop's extra pass writes nothing
 41     pdr:wtn_ate           last_due is read only in FRAME_CAPTURE and
                              FRAME_DONE, which follow FRAME_SHIFT at phase_last,
                              and tst_shift is high exactly in FRAME_SHIFT
-47     eqy:wtn_dec           the widened loop's extra pass writes nothing
-54     eqy:wtn_prpg          the widened loop's extra pass writes nothing
+47     equiv:wtn_dec         the widened loop's extra pass writes nothing
+54     equiv:wtn_prpg        the widened loop's extra pass writes nothing
 78     equiv:wtn_top         unused_strobes has no reader
 83     pdr:wtn_net           busy_seen is read only while pending is set, and
                              the send that sets pending clears it
@@ -1218,7 +1218,8 @@ When those rows left, rows 31 to 35 were drawn for the files of rows 2, 15, 16,
 48, 55 and 79 added rows 80 to 83, 85 and 87. Every drawn row stays, and no
 row's fault has been rewritten. Row 79 set wtn_xctl's entry flag in reset and
 found a real bug (design review R32). The fix rewrote its line, and row 85,
-which restores the old line, is killed by reset_short, so row 79 has no new
+which restores the old line, is killed by reset_short (now by the seq unit
+test reset_one_edge, see below), so row 79 has no new
 row. Rows 48 and 55 each widen a generate loop by one pass, which selects past
 the end of a vector (row 55 only where WTN_IHP_MACROS is defined), and
 Verilator -Wall rejects that, so their mutants do not build.
@@ -1229,7 +1230,7 @@ enables by one pass, which slang rejects as an index past the end of a vector,
 and row 120 sets the test enable of the kit's gate cell, on a line that only
 the WTN_IHP_MACROS netlist has and that only make gl simulates. Row 105 widens
 a loop whose extra pass writes past the end of the chain vector and is proved
-equivalent by eqy. The other rows are killed by the occ, misr, seq and tap
+equivalent by eqy, now by equiv:wtn_misr (see below). The other rows are killed by the occ, misr, seq and tap
 unit tests named with them.
 
 The test-point lines got rows 122 to 186 from the 'new' command. Row 139 left
@@ -1240,6 +1241,39 @@ rows 140 and 147, which tests kill, end not proved under the same proof. Row
 143 is proved by equiv:wtn_misr. The others are killed by the misr, gold, diag,
 tap, seq and occ unit tests named with them. Row 32 has the same line and fault
 as row 100, and both stay.
+
+Twelve rows moved to cheaper tests with their faults unchanged, each after
+the new test was run on the mutant and failed it, and passed on the original.
+Seven top-level rows are killed in the tap unit bench and one in the seq bench,
+so make mutants builds the top-level bench only for rows 78, 89 and 90, whose
+module is wtn_top. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
+of CPU time each, and the equiv passes prove the same rows in 1 to 3 s. The
+equiv proofs of wtn_dec, wtn_prpg and wtn_misr each end not proved on rows
+that tests kill (rows 24, 10, 11, 106 and 13). The new unit tests apb_reset,
+apb_cmd and reset_one_edge check the specification's register reset values,
+the answer to an APB CMD write within 16 cycles, and the system-domain reset
+rule for a one-edge reset with the domain functional.
+
+====  =======================  ====================================
+Row   Old test                 New test
+====  =======================  ====================================
+25    eqy:wtn_dec              equiv:wtn_dec
+32    top:regs_reset           unit-tap:apb_tp
+33    top:regs_reset           unit-tap:net_access
+37    top:tap_comp_status      unit-tap:status_after_reset
+38    top:tap_comp_status      unit-tap:tlr
+39    top:cmd_answer           unit-tap:apb_cmd
+47    eqy:wtn_dec              equiv:wtn_dec
+53    top:regs_reset           unit-tap:apb_reset
+54    eqy:wtn_prpg             equiv:wtn_prpg
+85    top:reset_short          unit-seq:reset_one_edge
+92    top:tap_comp_status      unit-tap:status_after_reset
+105   eqy:wtn_misr             equiv:wtn_misr
+====  =======================  ====================================
+
+The row 85 mutant is stopped by an assertion of wtn_xctl_chk before
+reset_one_edge reaches its own checks, so the test's own checks are not shown
+to catch it.
 
 Row 36 named unit-seq:ate_wake until the seq bench's heavy tasks moved into
 processes of their own. That changed the order of the random draws within a

@@ -2311,6 +2311,33 @@ module seq_tb;
     end
   endtask
 
+  // resets of one edge with the domain functional
+  task automatic test_reset_one_edge();
+    for (int n = 0; n < 4; n++) begin
+      int unsigned reset_edge;
+      default_config();
+      wait_ready();
+      repeat ($urandom_range(1, 40)) tick();
+      reset_edge = cycle;
+      reset_block(1);
+      repeat (4) tick();
+
+      if (!trace[reset_edge].rst || trace[reset_edge-1].rst || trace[reset_edge+1].rst)
+        error("bench: reset edge misplaced");
+      if (trace[reset_edge].iso || trace[reset_edge].test_mode || trace[reset_edge].bypass)
+        error("bench: the reset did not come with the domain functional");
+      if (!trace[reset_edge+1].iso || !trace[reset_edge+1].hold)
+        error("isolation and hold not set by the reset edge");
+      if (trace[reset_edge+1].test_mode || trace[reset_edge+1].bypass)
+        error("test mode and bypass set together with isolation by the reset");
+      for (int e = 2; e <= 4; e++) begin
+        if (!trace[reset_edge+e].test_mode || !trace[reset_edge+e].bypass)
+          error($sformatf("reset edge %0d: test mode or bypass clear after isolation", e));
+      end
+      wait_ready();
+    end
+  endtask
+
   // abort while idle, in fetch, quiesce, deny wait, between launch and capture, and in the exit
   task automatic test_abort_phases();
     bit refused;
@@ -3732,6 +3759,7 @@ module seq_tb;
       "otp_error": test_otp_error(0);
       "otp_late": test_otp_error(1);
       "reset": test_reset();
+      "reset_one_edge": test_reset_one_edge();
       "diag": test_diag(0);
       "diag_no_fail": test_diag(1);
       "diag_late": test_diag(2);
