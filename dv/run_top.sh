@@ -24,9 +24,10 @@ mkdir -p "$BUILD/cov"
 # the bench's c++ build peaks at about 1.5 GB with coverage counting
 source scripts/memory_slots.sh
 
+# -O1 in place of the default -Os roughly halves the cpu time of the c++ build
 build_bench() {
   take_memory 2
-  if ! verilator --binary --timing --assert -O2 -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
+  if ! verilator --binary --timing --assert -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
       --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
       dv/tests/top/t_watchdog.vlt dv/tests/top/t_coverage.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
     release_memory

@@ -1,11 +1,11 @@
+import functools
 import os
 import pickle
 from pathlib import Path
 
 import numpy as np
-from kyupy import logic, verilog
+from kyupy import logic
 from kyupy.logic_sim import LogicSim
-from kyupy.techlib import TechLib
 
 GROUPS = 4
 CHAINS = 160
@@ -35,7 +35,9 @@ CUT_BUILD = ROOT / os.environ.get('CUT_BUILD', 'build/cut')
 NETLIST = CUT_BUILD / 'cut_capture.v'
 SCAN_NETLIST = CUT_BUILD / 'cut_scan.v'
 
-YOSYS_GATES = TechLib(r"""
+# yosys gate cells, parsed only when a netlist is read because kyupy.techlib builds its
+# cell parsers on import, which costs seconds even when the netlist comes from a pickle
+YOSYS_GATE_CELLS = r"""
 $_BUF_   input(A)     output(Y) Y=BUF1(A) ;
 $_NOT_   input(A)     output(Y) Y=INV1(A) ;
 $_AND_   input(A,B)   output(Y) Y=AND2(A,B) ;
@@ -46,7 +48,13 @@ $_XOR_   input(A,B)   output(Y) Y=XOR2(A,B) ;
 $_XNOR_  input(A,B)   output(Y) Y=XNOR2(A,B) ;
 $_MUX_   input(A,B,S) output(Y) Y=MUX21(A,B,S) ;
 $_DFF_P_ input(C,D)   output(Q) Q=DFF(D,C) ;
-""")
+"""
+
+
+@functools.cache
+def yosys_gates():
+    from kyupy.techlib import TechLib
+    return TechLib(YOSYS_GATE_CELLS)
 
 
 def netlist_cell_types(path=NETLIST):
@@ -62,7 +70,7 @@ def netlist_cell_types(path=NETLIST):
 
 
 def unknown_cell_types(path=NETLIST):
-    return sorted(kind for kind in netlist_cell_types(path) if kind not in YOSYS_GATES.cells)
+    return sorted(kind for kind in netlist_cell_types(path) if kind not in yosys_gates().cells)
 
 
 def _flop_of(node):
@@ -90,8 +98,9 @@ def load_circuit(path=NETLIST):
     unknown = unknown_cell_types(path)
     if unknown:
         raise ValueError(f'kyupy has no model for cell types {unknown}')
-    circuit = verilog.load(str(path), tlib=YOSYS_GATES)
-    circuit.resolve_tlib_cells(YOSYS_GATES)
+    from kyupy import verilog
+    circuit = verilog.load(str(path), tlib=yosys_gates())
+    circuit.resolve_tlib_cells(yosys_gates())
     cell_flops = [_flop_of(circuit.forks[f'u_top.group_q[{bit}]']).name for bit in range(SCAN_CELLS)]
 
     # Named aliases without readers would keep kyupy from scheduling the nets that feed them.

@@ -105,6 +105,17 @@
     end \
   end
 
+// tests that share a call share its process, so that the call compiles once
+`define WTN_TESTS(NAMES, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name inside NAMES) begin \
+      test_claimed = 1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
   `WTN_TEST(run_slice, t_run_slice())
   `WTN_TEST(slice_defects, t_slice_defects())
   `WTN_TEST(x_bound, t_x_bound())
@@ -140,10 +151,8 @@
   `WTN_TEST(tap_idcode_bypass, t_tap_idcode_bypass())
   `WTN_TEST(tap_comp_status, t_tap_comp_status())
   `WTN_TEST(tap_trst_static, t_tap_trst_static())
-  `WTN_TEST(ate_session_basic, t_ate_session())
-  `WTN_TEST(ate_session_stagger, t_ate_session())
-  `WTN_TEST(ate_session_short, t_ate_session())
-  `WTN_TEST(ate_session_observe, t_ate_session())
+  `WTN_TESTS({"ate_session_basic", "ate_session_stagger", "ate_session_short", "ate_session_observe"},
+             t_ate_session())
   `WTN_TEST(ate_clock_stop, t_ate_clock_stop())
   `WTN_TEST(ate_abort, t_ate_abort())
   `WTN_TEST(ate_abort_parked, t_ate_abort_parked())
@@ -183,20 +192,15 @@
   `WTN_TEST(los_abort, t_los_abort())
   `WTN_TEST(los_qactive, t_los_qactive())
   `WTN_TEST(los_watchdog, t_los_watchdog())
-  `WTN_TEST(los_sys_reset_1, t_los_sys_reset())
-  `WTN_TEST(los_sys_reset_2, t_los_sys_reset())
-  `WTN_TEST(los_sys_reset_20, t_los_sys_reset())
+  `WTN_TESTS({"los_sys_reset_1", "los_sys_reset_2", "los_sys_reset_20"}, t_los_sys_reset())
   `WTN_TEST(los_diag, t_los_diag())
   `WTN_TEST(los_refused, t_los_refused())
   `WTN_TEST(phase_slice, t_phase_slice())
-  `WTN_TEST(phase_keyon_5, t_phase_keyon())
-  `WTN_TEST(phase_keyon_a, t_phase_keyon())
-  `WTN_TEST(phase_keyon_3, t_phase_keyon())
-  `WTN_TEST(phase_keyon_f, t_phase_keyon())
+  `WTN_TESTS({"phase_keyon_5", "phase_keyon_a", "phase_keyon_3", "phase_keyon_f"},
+             t_phase_keyon())
   `WTN_TEST(phase_cases, t_phase_cases())
   `WTN_TEST(phase_abort, t_phase_abort())
-  `WTN_TEST(phase_reset, t_phase_reset())
-  `WTN_TEST(phase_reset_1, t_phase_reset())
+  `WTN_TESTS({"phase_reset", "phase_reset_1"}, t_phase_reset())
   `WTN_TEST(phase_diag, t_phase_diag())
   `WTN_TEST(phase_refused, t_phase_refused())
   `WTN_TEST(tp_release, t_tp_release())
