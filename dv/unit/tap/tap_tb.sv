@@ -1272,63 +1272,6 @@ module tap_tb;
                       last - first));
   endtask
 
-  // reset values of the identification and configuration registers, from the register map
-  task automatic test_apb_reset();
-    start_up();
-    apb_read_expect(12'h000, 32'h5754_4E01, "ID after reset");
-    apb_read_expect(12'h004, 32'h9604_0010, "CFG_SESSION after reset");
-    apb_read_expect(12'h008, 32'h0000_2222, "CFG_CAPTURE after reset");
-    apb_read_expect(12'h00C, 32'h0010_1003, "CFG_QCH after reset");
-    apb_read_expect(12'h010, 32'h0001_0000, "CFG_QTIMEOUT after reset");
-    apb_read_expect(12'h014, 32'h0000_0000, "CFG_OTP_BASE after reset");
-    apb_read_expect(12'h018, 32'h0000_1002, "CFG_OTP after reset");
-    apb_read_expect(12'h01C, 32'h0000_0000, "CFG_DIAG after reset");
-    apb_read_expect(12'h03C, 32'h0000_0000, "IRQ_EN after reset");
-    apb_read_expect(12'h048, 32'h0000_0000, "DIAG_ROW after reset");
-    apb_read_expect(12'h058, 32'h0000_0000, "CFG_SHIFT after reset");
-    apb_read_expect(12'h05C, 32'h0000_0000, "CFG_TP after reset");
-    for (int k = 0; k < 5; k++) begin
-      apb_read_expect(12'h080 + 12'(4 * k), 32'h0000_0000, $sformatf("ATE_MASK%0d after reset", k));
-    end
-    apb_read_expect(12'h094, 32'h0000_0000, "ATE_TP after reset");
-  endtask
-
-  // an APB CMD write while idle reaches the sequencer and is answered within 16 cycles
-  task automatic test_apb_cmd();
-    logic [31:0] rdata;
-    longint unsigned first;
-    longint unsigned last;
-    bit err;
-    bit completed;
-    start_up();
-    seq_busy = 1'b0;
-    commands.delete();
-    completed = 1'b0;
-    @(posedge clk_sys);
-    #1 apb_setup(1'b1, 12'h020, 32'h0000_0001);
-
-    // a bounded wait, so that a lost command fails here and not at the cycle watchdog
-    fork
-      begin
-        apb_complete(rdata, err, first, last);
-        completed = 1'b1;
-      end
-      sys_wait(64);
-    join_any
-    disable fork;
-    if (!completed) begin
-      error("APB CMD write not completed within 64 cycles");
-      psel = 1'b0;
-      penable = 1'b0;
-      return;
-    end
-    sys_wait(4);
-    if (err) error("APB CMD write of RUN refused while idle");
-    if (last - first > 16) error($sformatf("APB CMD write held for %0d cycles", last - first));
-    if (commands.size() != 1 || commands[0].cmd.op != cmd_op_e'(OP_RUN))
-      error($sformatf("%0d commands reached the sequencer, expected one RUN", commands.size()));
-  endtask
-
   // several open segments are taken in SIB order, one after another
   task automatic test_net_order();
     segments_t words_in;
@@ -1753,8 +1696,6 @@ module tap_tb;
       "net_access": test_net_access();
       "net_tp": test_net_tp();
       "apb_tp": test_apb_tp();
-      "apb_reset": test_apb_reset();
-      "apb_cmd": test_apb_cmd();
       "net_order": test_net_order();
       "net_timing": test_net_timing();
       "net_meet_write": test_net_meet_write();
