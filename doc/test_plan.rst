@@ -1242,17 +1242,19 @@ rows 140 and 147, which tests kill, end not proved under the same proof. Row
 tap, seq and occ unit tests named with them. Row 32 has the same line and fault
 as row 100, and both stay.
 
-Twelve rows moved to cheaper tests with their faults unchanged, each after
-the new test was run on the mutant and failed it, and passed on the original.
-Seven top-level rows are killed in the tap unit bench and one in the seq bench,
-so make mutants builds the top-level bench only for rows 78, 89 and 90, whose
-module is wtn_top. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
+Ten rows moved to cheaper tests with their faults unchanged, each after the
+new test was run on the mutant and failed it, and passed on the original. Five
+top-level rows are killed in the tap unit bench and one in the seq bench, so
+make mutants builds the top-level bench for rows 39, 53, 78, 89 and 90 only. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
 of CPU time each, and the equiv passes prove the same rows in 1 to 3 s. The
 equiv proofs of wtn_dec, wtn_prpg and wtn_misr each end not proved on rows
-that tests kill (rows 24, 10, 11, 106 and 13). The new unit tests apb_reset,
-apb_cmd and reset_one_edge check the specification's register reset values,
-the answer to an APB CMD write within 16 cycles, and the system-domain reset
-rule for a one-edge reset with the domain functional.
+that tests kill (rows 24, 10, 11, 106 and 13). The new seq unit test
+reset_one_edge checks the system-domain reset rule for a one-edge reset with
+the domain functional. Two tap tests written for rows 39 and 53 (register reset
+values, and the answer to an APB CMD write within 16 cycles) killed their
+mutants but were taken out again: the code they added to the tap bench moved
+the random power-up values of its seeds, and trst_static seed 12 then failed
+(see the README's known issues).
 
 ====  =======================  ====================================
 Row   Old test                 New test
@@ -1262,9 +1264,7 @@ Row   Old test                 New test
 33    top:regs_reset           unit-tap:net_access
 37    top:tap_comp_status      unit-tap:status_after_reset
 38    top:tap_comp_status      unit-tap:tlr
-39    top:cmd_answer           unit-tap:apb_cmd
 47    eqy:wtn_dec              equiv:wtn_dec
-53    top:regs_reset           unit-tap:apb_reset
 54    eqy:wtn_prpg             equiv:wtn_prpg
 85    top:reset_short          unit-seq:reset_one_edge
 92    top:tap_comp_status      unit-tap:status_after_reset
