@@ -135,8 +135,14 @@ second; its top-level tests had not ended. Its CPU seconds per suite:
 | test-regs | 22 | lint, elab | 4, 7 |
 
 The top-level bench build took 3,041 s of wall time in that run, most of it
-waiting for cores. The second run is described below with the figures it gave
-before this commit was made. Outside CI, on the same loaded machine, the
+waiting for cores. The second run, of the commit before the tap bench
+was restored, failed test-unit-tap (trst_static seed 12, see Known issues) and
+through it rows 68 and 109 of the mutant run. Its other suites passed, in these
+CPU seconds: mutants 6,206, formal 828, test-model 633, test-cut 355,
+test-unit-seq 252, faultcov 226, test-unit-misr 103, test-unit-gold 100,
+test-unit-occ 91, test-ate-model 75, test-unit-diag 75, test-unit-sync 73,
+test-unit-ate 62, test-regs 25, elab 8 and lint 5. The restored tap bench then
+passed 42 of 42, and rows 39, 53, 68 and 109 were killed in a run of their own. Outside CI, on the same loaded machine, the
 top-level bench build took 1,731 s of CPU time before its C++ moved from -Os to
 -O1 and 767 s after, and the eight 32-slice KEYON tests left in make test-top
 take about 3.5 to 4 CPU-minutes each. make test-release holds the three KEYON
