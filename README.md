@@ -54,16 +54,16 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants; layout and gate level open |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants; gate level open, layout misses hold (see Known issues) |
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
 
 The features of release 1.0, launch-on-shift, staggered shift and test points
 are built and tested at the top level, every limit of the specification is met
 and no known data corruption or hang remains. make synth passes on this RTL.
-The first layout of the test-point RTL missed hold by 0.07 ns at the fast
-corner on a dom_si output (see Synthesis and layout), so make pnr is open for
-this RTL, as is make gl (see Synthesis and layout). CI does not yet fit the
+Both layouts of the test-point RTL missed hold at the fast corner on a dom_si
+output, by 0.07 ns at best (see Synthesis and layout), so make pnr fails on
+this RTL, and make gl is open for it. CI does not yet fit the
 150 CPU-minutes that a 2-core machine needs (see Use). This commit is therefore
 not called a release. The second release is not complete: the shared PRPG and
 memory BIST are not built.
@@ -284,8 +284,8 @@ mode and the clk_sys side of the mux). Every net was routed, with no router DRC
 or antenna violation, and setup, recovery and removal were met at both corners,
 but hold was missed by 0.07 ns at the fast corner on clk_mux_sys: dom_si[121],
 driven from the ATE scan-select flop through the scan-in multiplexer, against
-the dom_clk[3] port. syn/check_pnr.py therefore failed it. A second attempt is
-open. The figures of that layout:
+the dom_clk[3] port. syn/check_pnr.py therefore failed it. The figures of that layout, the better
+of the two:
 
 | Figure (make pnr, test-point RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
 |---|---|---|---|---|---|---|
@@ -293,7 +293,12 @@ open. The figures of that layout:
 | Hold slack, ns | 0.42 / 0.18 | 0.46 / 0.15 | 0.48 / 0.15 | 1.24 / -0.07 | 8.81 / 7.13 | 1.58 / 0.40 |
 
 Recovery and removal slack are 5.31 and 0.87 ns at the slow corner, 5.86 and
-0.36 ns at the fast one. The flow gives a design area of 968,829 um2 (54 % of
+0.36 ns at the fast one. The second attempt, on this commit's RTL, raised the
+hold margin that syn/pre_cts.tcl adds on the dom_clk clocks from 0.3 to 0.4 ns.
+It routed with no DRC or antenna violation and met setup (clk_mux_sys_fall
+0.40 ns and clk_sys 3.17 ns at the slow corner), but missed hold at the fast
+corner on clk_mux_sys by 0.26 ns, worse than the first, so the change was not
+kept. The miss stands as a known issue. The flow gives a design area of 968,829 um2 (54 % of
 the core). The last layout that passed every check was that of the
 staggered-shift RTL, without test points (setup 0.40 ns at clk_mux_sys_fall,
 hold 0.14 ns at clk_mux_sys, both the smallest margins, 928,117 um2). Its first
@@ -318,7 +323,7 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- Test points, open: make pnr missed hold by 0.07 ns at the fast corner on dom_si[121] against the dom_clk[3] port in its first attempt on this RTL (see Synthesis and layout), and that layout's copy still had the two capture_pulse terms that this commit removes. The test-point lines have rows 122 to 186 in dv/mutants/mutants.tsv.
+- make pnr fails on the test-point RTL: after two layout attempts hold is missed at the fast corner on clk_mux_sys, by 0.07 ns at best (dom_si[121] against the dom_clk[3] port, first attempt, whose copy still had the two capture_pulse terms that this commit removes) and by 0.26 ns in the second, with 0.4 ns of hold margin before routing (see Synthesis and layout). syn/check_pnr.py fails both.
 - make ci is above the specification's limit of 150 CPU-minutes, so it cannot end within 100 minutes on 2 cores, and above the aim of 30 minutes on 8 cores. The first clean-clone run of this work used about 190 CPU-minutes in the suites that ended, before the top-level tests, the coverage step and the core-under-test netlists (see Use); the mutants alone took 139. The largest costs left are the mutant builds of the seq and misr benches (about 45 and 28 CPU-seconds each, 82 rows), the original top-level bench build of the mutant run and the top-level tests, whose 163 model cases and eight 32-slice KEYON tests are the bulk. No clean-clone run has been made on 2 cores.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
