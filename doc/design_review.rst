@@ -429,9 +429,10 @@ each failing case, its severity, the fix and the test or run that covers it.
        cases are made in groups by one generator process, the proofs use
        cheaper engines, and the mutant builds go through ccache in folders laid
        out like the repository. Three 32-slice KEYON runs at PHASE 0xA, 0x3 and
-       0xF moved to make test-release, run before every release. The limit of
-       150 CPU-minutes is not met yet (see the README).
-     - The CPU time per suite of a clean-clone .ci/run, in the README.
+       0xF moved to make test-release, run before every release.
+     - Clean-clone .ci/run with an empty HOME, 847 passed and 0 failed on 8
+       cores (140.0 CPU-minutes, 1,313 s) and on 2 cores (109.0 CPU-minutes,
+       3,335 s), with the CPU time per suite in the README.
    * - L7
      - CI failed under its own load. Two 32-slice sessions of the seq unit
        bench were killed by a 600 s wall-clock limit with empty logs, and a
@@ -443,7 +444,7 @@ each failing case, its severity, the fix and the test or run that covers it.
        watchdogs, and a stop by a limit is a failure with its own line.
      - make test-unit-seq, 83 of 83 with four busy loops beside it. A copy of
        dv/unit/run.sh with a 5 s limit reported the stop as a failure. The
-       clean-clone .ci/run in the README.
+       two clean-clone .ci/run runs of L6, each passing every suite.
    * - L8
      - At the top level a launch-on-shift window was ended only by APB ABORT. A
        wrong abort edge, dom_se left high into the domain reset or a late

@@ -54,7 +54,7 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants; gate level open, layout misses hold (see Known issues) |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level; layout misses hold (see Known issues) |
 | PRPG shared with the decompressor (second release) | not built |
 | Memory BIST (second release) | not built |
 
@@ -63,9 +63,8 @@ are built and tested at the top level, every limit of the specification is met
 and no known data corruption or hang remains. make synth passes on this RTL.
 Both layouts of the test-point RTL missed hold at the fast corner on a dom_si
 output, by 0.07 ns at best (see Synthesis and layout), so make pnr fails on
-this RTL, and make gl is open for it. CI does not yet fit the
-150 CPU-minutes that a 2-core machine needs (see Use). This commit is therefore
-not called a release. The second release is not complete: the shared PRPG and
+this RTL. make gl passes on it. Because make pnr fails, this commit is not
+called a release. The second release is not complete: the shared PRPG and
 memory BIST are not built.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
@@ -116,39 +115,44 @@ with a wall-clock backstop of three hours or more, and a stop by either is a
 failure with its own line. A hang is judged by the benches' cycle watchdogs.
 
 The specification's limit for a CI run is 150 CPU-minutes, so that it ends
-within 100 minutes on 2 cores. It is not met yet. Two clean-clone .ci/run
-runs with an empty HOME were made on 8 cores, each beside a layout, make gl
-and other builds, so their CPU figures are inflated by the load (average 25 to
-55). The first ran the commit before the last mutant and top-bench changes and
-passed every suite that ended before it was stopped to make room for the
-second; its top-level tests had not ended. Its CPU seconds per suite:
+within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. A
+clean-clone .ci/run of this commit's RTL and tests with an empty HOME, on an
+otherwise idle 8-core machine with make synth beside it for part of the run,
+passed 847 checks with none failed. It took 1,313 s of wall time and 140.0
+CPU-minutes in all (128.7 user, 11.3 system), packages installed included.
+make ci itself took 1,197 s. Its CPU seconds per suite:
 
 | Suite | CPU s | Suite | CPU s |
 |---|---|---|---|
-| mutants | 8,363 | test-cut | 344 |
-| formal | 754 | test-unit-seq | 246 |
-| test-model | 652 | faultcov | 213 |
-| test-unit-tap | 124 | test-unit-misr | 102 |
-| test-unit-gold | 98 | test-unit-occ | 87 |
-| test-ate-model | 84 | test-unit-diag | 68 |
-| test-unit-sync | 67 | test-unit-ate | 55 |
-| test-regs | 22 | lint, elab | 4, 7 |
+| mutants | 4,274 | test-unit-tap | 80 |
+| test-top | 2,314 | test-unit-gold | 69 |
+| formal | 437 | test-unit-misr | 62 |
+| test-model | 351 | test-unit-occ | 58 |
+| test-cut | 169 | test-unit-diag | 49 |
+| test-unit-seq | 156 | test-unit-sync | 46 |
+| faultcov | 103 | test-ate-model | 43 |
+| test-unit-ate | 38 | test-regs | 14 |
+| coverage | 7 | lint, elab | 3, 4 |
 
-The top-level bench build took 3,041 s of wall time in that run, most of it
-waiting for cores. The second run, of the commit before the tap bench
-was restored, failed test-unit-tap (trst_static seed 12, see Known issues) and
-through it rows 68 and 109 of the mutant run. Its other suites passed, in these
-CPU seconds: mutants 6,206, formal 828, test-model 633, test-cut 355,
-test-unit-seq 252, faultcov 226, test-unit-misr 103, test-unit-gold 100,
-test-unit-occ 91, test-ate-model 75, test-unit-diag 75, test-unit-sync 73,
-test-unit-ate 62, test-regs 25, elab 8 and lint 5. The restored tap bench then
-passed 42 of 42, and rows 39, 53, 68 and 109 were killed in a run of their own. Outside CI, on the same loaded machine, the
-top-level bench build took 1,731 s of CPU time before its C++ moved from -Os to
--O1 and 767 s after, and the eight 32-slice KEYON tests left in make test-top
-take about 3.5 to 4 CPU-minutes each. make test-release holds the three KEYON
-runs at PHASE 0xA, 0x3 and 0xF, which only repeat the coverage of
-phase_keyon_5 and phase_slice. It is outside CI and must pass before every
-release.
+Of the mutant run's 4,274 s, 754 s were the original builds of the nine
+benches and their named tests (the top-level bench 445 s). Of test-top's
+2,314 s, 1,187 s were the 154 tests, of which the seven KEYON tests took 93
+to 111 s each, and the rest the bench build and 161 model cases.
+A second clean-clone .ci/run of the same commit with an empty HOME, confined
+to 2 cores (taskset -c 0,1, nproc 2, two mutant workers from the memory pool),
+also passed 847 checks with none failed. It took 3,335 s of wall time and 109.0
+CPU-minutes (100.7 user, 8.2 system), and make ci 3,253 s, with make gl
+running on the other six cores. Its CPU seconds per suite were mutants 3,297,
+test-top 1,839, formal 343, test-model 259, test-cut 134, test-unit-seq 122,
+faultcov 85, test-unit-tap 68, test-unit-gold 53, test-unit-misr 49,
+test-unit-occ 46, test-unit-diag 38, test-unit-sync 37, test-ate-model 32,
+test-unit-ate 31, test-regs 11, coverage 5, elab 3 and lint 2. Both runs are
+within the limit of 150 CPU-minutes, the 2-core run within 100 minutes and the
+8-core run within the aim of 30 minutes.
+
+Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
+0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
+phase_slice. It must pass before every release.
 
 ## Measured results
 
@@ -185,11 +189,11 @@ Every figure below was measured by the make target named with it.
 | Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests, staggered-shift commit (not measured on this RTL) | 92.9% | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests, staggered-shift commit (not measured on this RTL) | 98.4% | at least 90% | make coverage |
-| Cover statements of the test plan hit, staggered-shift commit (not measured on this RTL) | 55 of 55 | every one | make coverage |
-| Formal proofs and covers | 16 proved (15 unbounded, 1 bounded), 2 covers reached, 828 s of CPU time in the second clean-clone CI run | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 156 killed, 11 proved equivalent, 2 waived, of 169, in the first clean-clone CI run; the rows whose test changed after it were run again alone | every row killed or proved equivalent, at most two waived | make mutants |
+| Line points of rtl/ reached by the tests | 92.6% (425 of 459) | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.4% (626 of 636) | at least 90% | make coverage |
+| Cover statements of the test plan hit | 65 of 65 | every one | make coverage |
+| Formal proofs and covers | 16 proved (15 unbounded, 1 bounded), 2 covers reached, 437 s of CPU time in the 8-core clean-clone CI run | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 156 killed, 11 proved equivalent, 2 waived, of 169, in the 8-core clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -274,9 +278,8 @@ values, a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
 group 2 masked, a RUN_SLICE of 32 patterns at chain length 12 with PHASE
 0x5, and a test-point slice whose masked observation points carry X, each
 against the model. It then runs wtn_sync_pulse and wtn_ate alone as netlists
-from X with clk_tst running and parked. On the staggered-shift RTL, before test
-points, it gave 163 passed, 0 failed and 8 passed, 0 failed. On this commit's
-RTL the run had not ended when this commit was made, so make gl is open for it.
+from X with clk_tst running and parked. On this commit's RTL it gave 215 passed,
+0 failed and 8 passed, 0 failed.
 
 make pnr ran once on the test-point RTL, on a copy whose wtn_occ still gated
 capture_pulse with two terms that this commit takes out as redundant (functional
@@ -324,7 +327,7 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - make pnr fails on the test-point RTL: after two layout attempts hold is missed at the fast corner on clk_mux_sys, by 0.07 ns at best (dom_si[121] against the dom_clk[3] port, first attempt, whose copy still had the two capture_pulse terms that this commit removes) and by 0.26 ns in the second, with 0.4 ns of hold margin before routing (see Synthesis and layout). syn/check_pnr.py fails both.
-- make ci is above the specification's limit of 150 CPU-minutes, so it cannot end within 100 minutes on 2 cores, and above the aim of 30 minutes on 8 cores. The first clean-clone run of this work used about 190 CPU-minutes in the suites that ended, before the top-level tests, the coverage step and the core-under-test netlists (see Use); the mutants alone took 139. The largest costs left are the mutant builds of the seq and misr benches (about 45 and 28 CPU-seconds each, 82 rows), the original top-level bench build of the mutant run and the top-level tests, whose 163 model cases and eight 32-slice KEYON tests are the bulk. No clean-clone run has been made on 2 cores.
+- make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (140.0 and 109.0 CPU-minutes, see Use), with a margin of 10 CPU-minutes on 8 cores. The 8-core run had make synth beside it and the 2-core run make gl, each on other cores. The shared PRPG and memory BIST will add to the run, and the mutant run (about half of it) grows with every new line.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
