@@ -138,7 +138,8 @@ Of the mutant run's 4,274 s, 754 s were the original builds of the nine
 benches and their named tests (the top-level bench 445 s). Of test-top's
 2,314 s, 1,187 s were the 154 tests, of which the seven KEYON tests took 93
 to 111 s each, and the rest the bench build and 161 model cases.
-A second clean-clone .ci/run of the same commit with an empty HOME, confined
+
+A second clean-clone .ci/run of the same RTL and tests with an empty HOME, confined
 to 2 cores (taskset -c 0,1, nproc 2, two mutant workers from the memory pool),
 also passed 847 checks with none failed. It took 3,335 s of wall time and 109.0
 CPU-minutes (100.7 user, 8.2 system), and make ci 3,253 s, with make gl
