@@ -302,7 +302,7 @@ hold margin that syn/pre_cts.tcl adds on the dom_clk clocks from 0.3 to 0.4 ns.
 It routed with no DRC or antenna violation and met setup (clk_mux_sys_fall
 0.40 ns and clk_sys 3.17 ns at the slow corner), but missed hold at the fast
 corner on clk_mux_sys by 0.26 ns, worse than the first, so the change was not
-kept. The miss stands as a known issue. The flow gives a design area of 968,829 um2 (54 % of
+kept. The miss stands as a known issue. The first layout has a design area of 968,829 um2 (54 % of
 the core). The last layout that passed every check was that of the
 staggered-shift RTL, without test points (setup 0.40 ns at clk_mux_sys_fall,
 hold 0.14 ns at clk_mux_sys, both the smallest margins, 928,117 um2). Its first
@@ -328,7 +328,7 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - make pnr fails on the test-point RTL: after two layout attempts hold is missed at the fast corner on clk_mux_sys, by 0.07 ns at best (dom_si[121] against the dom_clk[3] port, first attempt, whose copy still had the two capture_pulse terms that this commit removes) and by 0.26 ns in the second, with 0.4 ns of hold margin before routing (see Synthesis and layout). syn/check_pnr.py fails both.
-- make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (140.0 and 109.0 CPU-minutes, see Use), with a margin of 10 CPU-minutes on 8 cores. The 8-core run had make synth beside it and the 2-core run make gl, each on other cores. The shared PRPG and memory BIST will add to the run, and the mutant run (about half of it) grows with every new line.
+- make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (140.0 and 109.0 CPU-minutes, see Use), with a margin of 10 CPU-minutes on 8 cores. The 8-core run had make synth beside it for part of the time, and the 2-core run had make gl on the other six cores. The shared PRPG and memory BIST will add to the run, and the mutant run (about half of it) grows with every new line.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
