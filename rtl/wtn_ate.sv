@@ -13,7 +13,7 @@ module wtn_ate
     input  logic [ATE_CHANNELS-1:0] ate_si,
     output logic [ATE_CHANNELS-1:0] ate_so,
     input  logic [  NUM_CHAINS-1:0] dom_so,
-    output logic [  NUM_CHAINS-1:0] scan_in
+    wtn_prpg_if.dec                 prpg_if
 );
 
   comp_cfg_t cfg;
@@ -238,18 +238,16 @@ module wtn_ate
 
   assign occ_if.tst_shift = tst_shift;
 
-  // decompressor and compactor
+  // injection into the shared generator, and the compactor
   assign dec_clear = state == FRAME_MASK;
   assign dec_step = state == FRAME_WARMUP || state == FRAME_SHIFT;
   assign mask_load = state == FRAME_MASK;
 
   wtn_dec u_dec (
-      .clk    (clk_tst),
-      .rst    (framer_rst),
       .clear  (dec_clear),
       .step   (dec_step),
       .ate_si (ate_si),
-      .scan_in(scan_in)
+      .prpg_if(prpg_if)
   );
 
   wtn_cmp #(

@@ -9,7 +9,8 @@ module wtn_occ
     input  logic                               rst_tst_n,
            wtn_occ_if.occ                      occ_if,
            wtn_ctrl_if.cfg_rd                  ctrl_if,
-    output logic              [NUM_GROUPS-1:0] dom_clk
+    output logic              [NUM_GROUPS-1:0] dom_clk,
+    output logic                               mux_clk
 );
 
   localparam int unsigned TRAIN_W = 5;
@@ -43,7 +44,6 @@ module wtn_occ
   logic request_tst;
   logic force_sys;
   logic sys_owned;
-  logic mux_clk;
   logic open_sys;
   logic open_tst;
   logic on_tst;
@@ -333,6 +333,7 @@ module wtn_occ
   assign occ_if.train_busy = train_busy;
   assign occ_if.ate_on_tst = on_tst;
   assign occ_if.on_sys = open_sys;
+  assign occ_if.tst_open = open_tst;
   assign occ_if.capture_pulse = capture_enable;
 
 endmodule

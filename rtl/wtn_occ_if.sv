@@ -15,6 +15,8 @@ interface wtn_occ_if;
   logic train_busy;
   // clock on clk_sys and no tester pulse can follow
   logic on_sys;
+  // tester side of the mux enabled, read by the shared generator
+  logic tst_open;
   // group g's gate is enabled for a capture-train pulse at the clk_sys edge that ends
   // this cycle (lbist and ate capture windows)
   logic [NUM_GROUPS-1:0] capture_pulse;
@@ -41,6 +43,7 @@ interface wtn_occ_if;
       output ate_on_tst,
       output train_busy,
       output on_sys,
+      output tst_open,
       output capture_pulse,
       input tst_shift
   );

@@ -86,7 +86,7 @@ module wtn_top
   wtn_ate_if ate_if ();
   wtn_diag_if diag_if ();
 
-  logic [NUM_CHAINS-1:0] ate_scan_in;
+  logic mux_clk;
 
   // system reset
   wtn_rst_sync u_rst_sys (
@@ -203,9 +203,13 @@ module wtn_top
       .otp_pslverr(otp_pslverr)
   );
 
-  // scan-in
+  // scan-in, shared by lbist and ate sessions
+  assign prpg_if.sys_open = occ_if.on_sys;
+  assign prpg_if.tst_open = occ_if.tst_open;
+  assign prpg_if.ate_session = ate_if.scan_select;
+
   wtn_prpg u_prpg (
-      .clk    (clk_sys),
+      .clk    (mux_clk),
       .rst    (rst),
       .prpg_if(prpg_if.prpg)
   );
@@ -231,7 +235,8 @@ module wtn_top
       .rst_tst_n(rst_tst_n),
       .occ_if   (occ_if.occ),
       .ctrl_if  (ctrl_if.cfg_rd),
-      .dom_clk  (dom_clk)
+      .dom_clk  (dom_clk),
+      .mux_clk  (mux_clk)
   );
 
   // ate framer, decompressor and compactor
@@ -246,7 +251,7 @@ module wtn_top
       .ate_si   (ate_si),
       .ate_so   (ate_so),
       .dom_so   (dom_so),
-      .scan_in  (ate_scan_in)
+      .prpg_if  (prpg_if.dec)
   );
 
   // diagnosis and capture buffer
@@ -257,8 +262,7 @@ module wtn_top
       .misr_if(misr_if.diag)
   );
 
-  // scan-in source, static for a whole session
-  assign dom_si = ate_if.scan_select ? ate_scan_in : prpg_if.scan_in;
+  assign dom_si = prpg_if.scan_in;
 
   // strobes read only by the bound checkers
   // verilator lint_off UNUSEDSIGNAL

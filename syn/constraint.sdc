@@ -39,6 +39,23 @@ set_clock_groups -asynchronous \
     -group [get_clocks {clk_tst clk_mux_tst}] \
     -group [get_clocks {tck}]
 
+# shared generator
+# wtn_prpg runs on the mux output, so its flops take clk_mux_sys in LBIST sessions and clk_mux_tst
+# in ATE shift. Its clk_sys controls pass only with the mux's clk_sys gate enabled and its clk_tst
+# controls only with the clk_tst gate enabled, and each enable is low and still while the other
+# clock drives the mux, so the clk_sys to clk_mux_tst and clk_tst to clk_mux_sys paths into it
+# carry no event. The session-kind bit changes only while the framer issues no control or the
+# mux is on clk_sys. A system reset is the exception, because it may cut a tester step, but every
+# slice loads its seed and every ATE pattern clears the generator before its state is read.
+# Between the last edge of one mux clock and the first of the other both gates stay closed for
+# at least two edges of each, so the generator's own paths from one mux clock to the other carry
+# no event either. The groups above already leave these paths untimed, and the false paths
+# below state them. clk_sys to clk_mux_sys and clk_tst to clk_mux_tst are timed.
+set_false_path -from [get_clocks clk_sys] -to [get_clocks clk_mux_tst]
+set_false_path -from [get_clocks clk_tst] -to [get_clocks clk_mux_sys]
+set_false_path -from [get_clocks {clk_mux_sys clk_mux_sys_fall}] -to [get_clocks clk_mux_tst]
+set_false_path -from [get_clocks clk_mux_tst] -to [get_clocks {clk_mux_sys clk_mux_sys_fall}]
+
 # port environment
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.010 [all_outputs]

@@ -16,7 +16,7 @@ module wtn_ate_chk
     input logic                    request_accept,
     input logic                    running_tst,
     input logic [ATE_CHANNELS-1:0] ate_so,
-    input logic [  NUM_CHAINS-1:0] scan_in,
+    input logic                    gen_control,
     input logic                    capture_req,
     input logic                    capture_ack,
     input logic                    ended,
@@ -74,9 +74,7 @@ module wtn_ate_chk
 
   a_overrun_holds :
   assert property (@(posedge clk_tst) disable iff (tst_quiet || framer_rst)
-      in_overrun |=> in_overrun && !tst_shift && ate_so == '0 && $stable(
-      scan_in
-  ));
+      in_overrun |=> in_overrun && !tst_shift && ate_so == '0 && !gen_control);
 
   a_running_held :
   assert property (@(posedge clk_tst) disable iff (tst_quiet || framer_rst) running_tst |=> running_tst);
@@ -133,7 +131,7 @@ bind wtn_ate wtn_ate_chk u_ate_chk (
     .request_accept(request_valid && request_ready),
     .running_tst   (events_tst.running),
     .ate_so        (ate_so),
-    .scan_in       (scan_in),
+    .gen_control   (prpg_if.ate_clear || prpg_if.ate_step),
     .capture_req   (ate_if.capture_req),
     .capture_ack   (ate_if.capture_ack),
     .ended         (ate_if.ended),
