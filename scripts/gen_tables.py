@@ -15,7 +15,6 @@ ATE_CHANNELS = 8
 # longest KEYON session that RUN accepts, in PRPG steps: 32 x 1025 x 150
 MIN_SEPARATION = 32 * 1025 * 150
 PRPG_SEED = 20261
-DEC_SEED = 20262
 SC_SEED = 20263
 OC_SEED = 20264
 # observation compactor: each test point feeds three misr inputs, no input more than two
@@ -215,7 +214,6 @@ def main():
     LOG = DiscreteLog()
     assert gf_pow(2, PERIOD) == 1 and LOG(gf_pow(2, 123456789)) == 123456789
     prpg_ps, _, prpg_sep = draw_shifter(PRPG_SEED)
-    dec_ps, _, dec_sep = draw_shifter(DEC_SEED)
     sc = draw_compactor(SC_SEED)
     assert len(set(sc)) == CHAINS
     assert max(np.bincount(np.array(sc).ravel(), minlength=MISR_INPUTS)) <= MAX_PER_INPUT
@@ -231,11 +229,6 @@ def main():
           sv_table("SPACE_COMPACTOR", sc, 6),
           "  // observation compactor: observation point k feeds three misr inputs",
           sv_table("OBS_COMPACTOR", oc, 6),
-          "  // decompressor phase shifter: chain i = xor of three stages",
-          "  // read by the decompressor, which is not built yet",
-          "  // verilator lint_off UNUSEDPARAM",
-          sv_table("DEC_SHIFTER", dec_ps, 6).rstrip("\n"),
-          "  // verilator lint_on UNUSEDPARAM", "",
           "endpackage", ""]
     (root / "rtl" / "wtn_tables_pkg.sv").write_text("\n".join(sv))
 
@@ -243,17 +236,16 @@ def main():
            "Constant tables", "===============", "",
            "The tables below are drawn from fixed seeds by scripts/gen_tables.py, which also",
            "writes the RTL package wtn_tables_pkg. The characteristic polynomial",
-           "x^64 + x^4 + x^3 + x + 1 is checked to be primitive. For each phase shifter",
-           "the generator computes every chain's phase by a discrete logarithm in GF(2^64)",
-           f"and checks the smallest distance between two chains, which is {prpg_sep:,}",
-           f"PRPG steps for the PRPG shifter and {dec_sep:,} for the decompressor shifter",
+           "x^64 + x^4 + x^3 + x + 1 is checked to be primitive. For the PRPG phase",
+           "shifter, which also loads the chains in ATE decompression, the generator",
+           "computes every chain's phase by a discrete logarithm in GF(2^64) and checks",
+           f"the smallest distance between two chains, which is {prpg_sep:,} PRPG steps",
            f"(required: above {MIN_SEPARATION:,}).", "",
            rst_table("PRPG phase shifter", ["chain", "PRPG stages"], prpg_ps),
            rst_table("Space compactor", ["chain", "MISR inputs"], sc),
-           rst_table("Observation compactor", ["observation point", "MISR inputs"], oc),
-           rst_table("Decompressor phase shifter", ["chain", "decompressor stages"], dec_ps)]
+           rst_table("Observation compactor", ["observation point", "MISR inputs"], oc)]
     (root / "doc" / "tables.rst").write_text("\n".join(rst))
-    print(f"prpg separation {prpg_sep}, decompressor separation {dec_sep}")
+    print(f"prpg separation {prpg_sep}")
 
 
 if __name__ == "__main__":

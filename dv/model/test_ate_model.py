@@ -24,7 +24,7 @@ ATE_CASES = ('ate_basic', 'ate_stagger', 'ate_short', 'ate_observe')
 ENCODE_TARGET = 0.98
 ENCODE_CUBES = 1000
 ENCODE_CHAIN_LEN = 150
-ENCODE_WARMUP = 7
+ENCODE_WARMUP = 8
 ENCODE_MAX_CARE = 360
 CUBE_SEED = 1
 FILL_SEED = 2
@@ -46,19 +46,26 @@ def shared_model():
     return _model
 
 
-# bit-serial decompressor, one stage per list entry
+# bit-serial generator, one stage per list entry
 
-def serial_decompress(ate_si, warmup, chain_len):
-    table = wm.tables()['decompressor']
+def serial_states(ate_si):
+    """Stages S(0) to S(n) of the generator through the n cycles of ate_si, from the clear."""
     stages = [0] * 64
-    rows = []
-    for cycle, byte in enumerate(ate_si):
+    states = [stages]
+    for byte in ate_si:
         feedback = stages[63] ^ stages[62] ^ stages[60] ^ stages[59]
         stages = [feedback] + stages[:63]
         for channel in range(8):
             stages[8 * channel] ^= (byte >> channel) & 1
-        if cycle >= warmup:
-            rows.append([stages[a] ^ stages[b] ^ stages[c] for a, b, c in table.tolist()])
+        states.append(stages)
+    return states
+
+
+def serial_decompress(ate_si, warmup, chain_len):
+    # shift j loads PS(S(WARMUP + j)) through the prpg phase shifter
+    table = wm.tables()['prpg'].tolist()
+    states = serial_states(ate_si)
+    rows = [[stages[a] ^ stages[b] ^ stages[c] for a, b, c in table] for stages in states[warmup:-1]]
     assert len(rows) == chain_len
     return np.array(rows, dtype=np.uint8)
 
@@ -66,13 +73,23 @@ def serial_decompress(ate_si, warmup, chain_len):
 @check
 def decompressor_bit_serial():
     rng = np.random.default_rng(31)
-    for warmup, chain_len in ((0, 1), (0, 150), (4, 8), (7, 150), (15, 37)):
+    for warmup, chain_len in ((0, 1), (0, 150), (4, 8), (8, 150), (15, 37)):
         decompressor = am.Decompressor(warmup, chain_len)
         for _ in range(3):
             ate_si = [int(value) for value in rng.integers(0, 256, warmup + chain_len)]
             expected = serial_decompress(ate_si, warmup, chain_len)
             assert np.array_equal(am.decompress(ate_si, warmup, chain_len), expected), (warmup, chain_len)
             assert np.array_equal(decompressor.expand(ate_si), expected), (warmup, chain_len)
+
+            # the bytes of the last shift cycle reach no chain
+            changed = ate_si[:-1] + [ate_si[-1] ^ 0xFF]
+            assert np.array_equal(am.decompress(changed, warmup, chain_len), expected), (warmup, chain_len)
+            assert np.array_equal(decompressor.expand(changed), expected), (warmup, chain_len)
+
+    # without a warm-up the first shift loads the cleared state
+    assert not am.decompress([0xFF] * 3, 0, 3)[0].any()
+    decompressor = am.Decompressor(0, 3)
+    assert not decompressor.unpack(decompressor.rows[0]).any()
 
     # one bit on channel k in the first cycle appears at stage 8k and moves up one stage per cycle
     state = am.inject(0, 0x81)
@@ -87,7 +104,8 @@ def solver_round_trip():
     rng = np.random.default_rng(41)
     fill = np.random.default_rng(42)
     verdicts = {True: 0, False: 0}
-    for warmup, chain_len, max_care, count in ((0, 150, 360, 12), (4, 150, 360, 12), (2, 8, 120, 12)):
+    for warmup, chain_len, max_care, count in ((0, 150, 360, 12), (4, 150, 360, 12), (8, 150, 360, 12),
+                                               (2, 8, 120, 12)):
         decompressor = am.Decompressor(warmup, chain_len)
         for _ in range(count):
             cube = am.random_cube(rng, chain_len, max_care)
@@ -110,6 +128,42 @@ def solver_round_trip():
     second = decompressor.solve(cube, np.random.default_rng(2))
     assert first != second
     assert am.cube_met(cube, am.decompress(first, 4, 150)) and am.cube_met(cube, am.decompress(second, 4, 150))
+
+
+@check
+def ate_scan_in_is_prpg_stream():
+    # with S(WARMUP) = s and no injection after the warm-up, the shifts load the lbist stream from seed s
+    field = galois.GF(2)
+    reach = np.zeros((64, 64), dtype=np.uint8)
+    for cycle in range(8):
+        for channel in range(8):
+            ate_si = [0] * 8
+            ate_si[cycle] = 1 << channel
+            reach[:, 8 * cycle + channel] = serial_states(ate_si)[8]
+    assert np.linalg.matrix_rank(field(reach)) == 64, 'eight cycles do not reach every generator state'
+    inverse = np.linalg.inv(field(reach))
+
+    rng = np.random.default_rng(71)
+    for warmup, chain_len in ((8, 150), (11, 37), (15, 150), (8, 1)):
+        decompressor = am.Decompressor(warmup, chain_len)
+        for _ in range(3):
+            seed = 0
+            while seed == 0:
+                seed = int.from_bytes(rng.bytes(8), 'little')
+            target = np.array([(seed >> stage) & 1 for stage in range(64)], dtype=np.uint8)
+
+            # earlier warm-up bytes at random, the last eight solved for the seed
+            early = [int(value) for value in rng.integers(0, 256, warmup - 8)]
+            free = np.array(serial_states(early + [0] * 8)[-1], dtype=np.uint8)
+            bits = np.array(inverse @ field(target ^ free), dtype=np.uint8)
+            last = [int(value) for value in np.packbits(bits.reshape(8, 8), axis=1, bitorder='little')[:, 0]]
+            ate_si = early + last + [0] * chain_len
+            assert serial_states(ate_si)[warmup] == target.tolist()
+
+            expected = wm.scan_in_stream(seed, chain_len)
+            assert np.array_equal(serial_decompress(ate_si, warmup, chain_len), expected), (warmup, hex(seed))
+            assert np.array_equal(am.decompress(ate_si, warmup, chain_len), expected), (warmup, hex(seed))
+            assert np.array_equal(decompressor.expand(ate_si), expected), (warmup, hex(seed))
 
 
 @check
@@ -170,7 +224,7 @@ class InvertingAte(am.AteModel):
 
 def edge_model(lines, config, before):
     """ate_so sampled at every edge, for the ate_si of the lines."""
-    table = wm.tables()['decompressor']
+    table = wm.tables()['prpg']
     chains = [list(before[chain]) for chain in range(wm.CHAINS)]
     length = config.period()
     so_register = 0
@@ -206,12 +260,12 @@ def edge_model(lines, config, before):
         if cycle < am.MASK_LOAD_CYCLES:
             word |= drive << (8 * cycle)
         elif cycle < am.MASK_LOAD_CYCLES + config.warmup + config.chain_len:
+            if cycle >= am.MASK_LOAD_CYCLES + config.warmup:
+                pending = [((state >> a) ^ (state >> b) ^ (state >> c)) & 1 for a, b, c in table.tolist()]
             feedback = ((state >> 63) ^ (state >> 62) ^ (state >> 60) ^ (state >> 59)) & 1
             state = ((state << 1) & wm.WORD_MASK) | feedback
             for channel in range(8):
                 state ^= ((drive >> channel) & 1) << (8 * channel)
-            if cycle >= am.MASK_LOAD_CYCLES + config.warmup:
-                pending = [((state >> a) ^ (state >> b) ^ (state >> c)) & 1 for a, b, c in table.tolist()]
         cycle += 1
         if cycle == length:
             cycle = 0
@@ -489,8 +543,8 @@ def encoding_figure():
     rate = encoding_rate(ENCODE_WARMUP)
     print(f'encoding: {rate:.1%} of {ENCODE_CUBES} cubes with 1 to {ENCODE_MAX_CARE} care bits encode at '
           f'C = {ENCODE_CHAIN_LEN}, WARMUP = {ENCODE_WARMUP} (target {ENCODE_TARGET:.0%})')
-    low = encoding_rate(4)
-    notes.append(f'encoding at WARMUP = 4, same cubes: {low:.1%}')
+    for warmup in (7, 4):
+        notes.append(f'encoding at WARMUP = {warmup}, same cubes: {encoding_rate(warmup):.1%}')
     assert rate >= ENCODE_TARGET, f'encoding {rate:.1%} below the target {ENCODE_TARGET:.0%}'
 
 

@@ -199,12 +199,10 @@ def table_sanity():
     assert len({tuple(sorted(row.tolist())) for row in compactor}) == wm.CHAINS
     load = np.bincount(compactor.ravel(), minlength=64)
     assert load.max() <= 8, f'{load.max()} chains on one MISR input'
-    for key in ('prpg', 'decompressor'):
-        assert all(len(set(row.tolist())) == 3 for row in tables[key])
+    assert all(len(set(row.tolist())) == 3 for row in tables['prpg'])
     package = wm.read_tables_pkg()
     assert np.array_equal(package['PRPG_SHIFTER'], tables['prpg'])
     assert np.array_equal(package['SPACE_COMPACTOR'], compactor)
-    assert np.array_equal(package['DEC_SHIFTER'], tables['decompressor'])
     notes.append(f'compactor: largest MISR input fan-in {load.max()}, smallest {load.min()}')
 
 
@@ -221,17 +219,16 @@ def discrete_log_known_exponents():
 def phase_shifter_separation():
     unit = np.zeros(64, dtype=np.uint8)
     unit[0] = 1
-    for key in ('prpg', 'decompressor'):
-        table = wm.tables()[key]
-        phases = gf.shifter_phases(table)
-        for chain in range(wm.CHAINS):
-            functional = np.zeros(64, dtype=np.uint8)
-            for stage in table[chain]:
-                functional[stage] ^= 1
-            assert np.array_equal(gf.functional_after(phases[chain], unit), functional), (key, chain)
-        separation = gf.min_separation(phases)
-        notes.append(f'{key} shifter: smallest separation {separation:,} steps (required above {SESSION_STEPS:,})')
-        assert separation > SESSION_STEPS
+    table = wm.tables()['prpg']
+    phases = gf.shifter_phases(table)
+    for chain in range(wm.CHAINS):
+        functional = np.zeros(64, dtype=np.uint8)
+        for stage in table[chain]:
+            functional[stage] ^= 1
+        assert np.array_equal(gf.functional_after(phases[chain], unit), functional), chain
+    separation = gf.min_separation(phases)
+    notes.append(f'prpg shifter: smallest separation {separation:,} steps (required above {SESSION_STEPS:,})')
+    assert separation > SESSION_STEPS
 
 
 # predict and configuration

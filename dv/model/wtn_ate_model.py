@@ -100,10 +100,9 @@ def inject(state, byte):
     return state
 
 
-def dec_outputs(state, table=None):
-    table = wm.tables()['decompressor'] if table is None else table
-    bits = np.array([(state >> stage) & 1 for stage in range(wm.WIDTH)], dtype=np.uint8)
-    return bits[table[:, 0]] ^ bits[table[:, 1]] ^ bits[table[:, 2]]
+def dec_outputs(state):
+    """Scan-in register of every chain for a generator state, through the PRPG phase shifter."""
+    return wm.phase_shift(wm.state_bits([state]))[0]
 
 
 def decompress(ate_si, warmup, chain_len):
@@ -113,9 +112,11 @@ def decompress(ate_si, warmup, chain_len):
     state = 0
     rows = np.empty((chain_len, wm.CHAINS), dtype=np.uint8)
     for cycle, byte in enumerate(ate_si):
-        state = inject(wm.prpg_step(state), int(byte))
+        # the scan-in register takes the state before this edge's step, so the bytes of the
+        # last shift cycle reach no chain
         if cycle >= warmup:
             rows[cycle - warmup] = dec_outputs(state)
+        state = inject(wm.prpg_step(state), int(byte))
     return rows
 
 
@@ -144,20 +145,20 @@ class Decompressor:
         self.chain_len = chain_len
         self.variables = CHANNELS * (warmup + chain_len)
         self.words = (self.variables + WORD_BITS - 1) // WORD_BITS
-        table = wm.tables()['decompressor']
+        table = wm.tables()['prpg']
 
         # stage functionals, variable 8t + k is ate_si[k] of cycle t
         stages = np.zeros((wm.WIDTH, self.variables), dtype=np.uint8)
         self.rows = np.empty((chain_len, wm.CHAINS, self.words), dtype=np.uint64)
         for cycle in range(warmup + chain_len):
+            if cycle >= warmup:
+                outputs = stages[table[:, 0]] ^ stages[table[:, 1]] ^ stages[table[:, 2]]
+                self.rows[cycle - warmup] = self.pack(outputs)
             feedback = np.bitwise_xor.reduce(stages[list(wm.PRPG_TAPS)], axis=0)
             stages[1:] = stages[:-1].copy()
             stages[0] = feedback
             for channel in range(CHANNELS):
                 stages[STAGE_SPACING * channel, CHANNELS * cycle + channel] ^= 1
-            if cycle >= warmup:
-                outputs = stages[table[:, 0]] ^ stages[table[:, 1]] ^ stages[table[:, 2]]
-                self.rows[cycle - warmup] = self.pack(outputs)
 
     def pack(self, bits):
         bits = np.asarray(bits, dtype=np.uint8)

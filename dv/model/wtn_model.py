@@ -116,7 +116,6 @@ def tables():
         _tables = {
             'prpg': raw['PRPG phase shifter'],
             'compactor': raw['Space compactor'],
-            'decompressor': raw['Decompressor phase shifter'],
             'observation': raw['Observation compactor'],
         }
         for key, value in _tables.items():
