@@ -11,6 +11,7 @@ module ate_tb;
   localparam int unsigned TST_HALF_NOMINAL = 15630;
   localparam int unsigned STOP_POLL = 1000;
   localparam int unsigned END_DELAY = 40;
+  localparam int CONTROL_LAG = 4;
 
   logic clk_sys;
   logic clk_tst;
@@ -20,12 +21,12 @@ module ate_tb;
   logic [ATE_CHANNELS-1:0] ate_si;
   logic [ATE_CHANNELS-1:0] ate_so;
   logic [NUM_CHAINS-1:0] dom_so;
-  logic [NUM_CHAINS-1:0] scan_in;
   logic [NUM_CHAINS-1:0] ate_mask;
 
   wtn_ate_if ate_if ();
   wtn_mask_if mask_if ();
   wtn_occ_if occ_if ();
+  wtn_prpg_if prpg_if ();
 
   assign mask_if.ate_mask   = ate_mask;
   assign mask_if.chain_mask = '0;
@@ -41,7 +42,7 @@ module ate_tb;
       .ate_si   (ate_si),
       .ate_so   (ate_so),
       .dom_so   (dom_so),
-      .scan_in  (scan_in)
+      .prpg_if  (prpg_if)
   );
 
   int unsigned tst_half;
@@ -79,52 +80,11 @@ module ate_tb;
   end
 
   // reference functions, from the framing rules of the specification
-  function automatic logic [LFSR_WIDTH-1:0] dec_step(input logic [LFSR_WIDTH-1:0] state,
-                                                     input logic [ATE_CHANNELS-1:0] channels);
-    logic [LFSR_WIDTH-1:0] next;
-    next = {state[62:0], state[63] ^ state[62] ^ state[60] ^ state[59]};
-    for (int k = 0; k < ATE_CHANNELS; k++) next[8*k] ^= channels[k];
-    return next;
-  endfunction
-
-  // The expected chains take the decompressor phase shifter from the constant tables of the
-  // specification, which the reference model reads too, so that an error in the RTL package is seen.
-  int dec_table[NUM_CHAINS][3];
-
-  task automatic read_dec_table();
-    int file;
-    int rows;
-    int chain;
-    int taps[3];
-    bit found;
-    string line;
-    file = $fopen("doc/tables.rst", "r");
-    if (file == 0) begin
-      error("doc/tables.rst not readable");
-      return;
-    end
-    rows  = 0;
-    chain = -1;
-    found = 0;
-    while (rows < NUM_CHAINS) begin
-      if ($fgets(line, file) == 0) break;
-      if (line.substr(0, 25) == "Decompressor phase shifter") found = 1;
-      if (!found) continue;
-      if ($sscanf(line, " * - %d", chain) == 1) continue;
-      if (chain == rows && $sscanf(line, " - %d, %d, %d", taps[0], taps[1], taps[2]) == 3) begin
-        foreach (taps[n]) dec_table[rows][n] = taps[n];
-        rows++;
-      end
-    end
-    $fclose(file);
-    if (rows != NUM_CHAINS) error($sformatf("%0d decompressor table rows read", rows));
-  endtask
-
-  function automatic logic [NUM_CHAINS-1:0] dec_chains(input logic [LFSR_WIDTH-1:0] state);
-    logic [NUM_CHAINS-1:0] chains;
-    for (int i = 0; i < NUM_CHAINS; i++)
-    chains[i] = state[dec_table[i][0]] ^ state[dec_table[i][1]] ^ state[dec_table[i][2]];
-    return chains;
+  function automatic logic [LFSR_WIDTH-1:0] spread(input logic [ATE_CHANNELS-1:0] channels);
+    logic [LFSR_WIDTH-1:0] stages;
+    stages = '0;
+    for (int k = 0; k < ATE_CHANNELS; k++) stages[8*k] = channels[k];
+    return stages;
   endfunction
 
   // chains observed under one mask word (1 = observed)
@@ -186,12 +146,23 @@ module ate_tb;
   int code_to;
   int quiet_until;
   longint running_grace;
-  logic [LFSR_WIDTH-1:0] dec_state;
   logic [31:0] word_now;
   logic [NUM_CHAINS-1:0] observe_at[int];
   int last_pulse_edge[int];
   int unsigned pulses_checked;
   int unsigned so_nonzero;
+
+  // generator controls as each edge takes them, and what the bench expected at that edge
+  logic clear_at[int];
+  logic step_at[int];
+  logic [LFSR_WIDTH-1:0] inject_at[int];
+  bit clear_expected[int];
+  bit step_expected[int];
+  int period_at[int];
+  int controls_due[$];
+  int unsigned clears_checked;
+  int unsigned steps_checked;
+  int unsigned held_checked;
 
   function automatic int period_of(input int e);
     return (e - c - 1) / period_len;
@@ -209,7 +180,7 @@ module ate_tb;
     return o >= 4 + warmup && o < 4 + warmup + chain_len;
   endfunction
 
-  // edge e samples ate_si for the decompressor
+  // edge e steps the generator with ate_si injected
   function automatic bit step_edge(input int e);
     int o;
     if (!started || e <= c || period_of(e) > period_limit) return 0;
@@ -226,6 +197,10 @@ module ate_tb;
   always @(posedge clk_tst) begin
     n++;
     edge_time[n] = $time;
+    // read before the framer's flops take the edge
+    clear_at[n]  = prpg_if.ate_clear;
+    step_at[n]   = prpg_if.ate_step;
+    inject_at[n] = prpg_if.ate_inject;
   end
 
   always @(negedge clk_tst) begin
@@ -240,31 +215,62 @@ module ate_tb;
     if (started && e > c && period_of(e) <= period_limit) begin
       p = period_of(e);
       o = offset_of(e);
-      if (o == 0) dec_state = '0;
       if (o < 4) word_now[8*o+:8] = si_at[e];
       if (o == 3) observe_at[p] = word_observe(word_now) & ~ate_mask;
-      if (step_edge(e)) dec_state = dec_step(dec_state, si_at[e]);
       if (o == 3 + warmup + chain_len) last_pulse_edge[p] = e + 1;
     end
+    while (controls_due.size() > 0 && controls_due[0] <= e - CONTROL_LAG)
+      check_controls(controls_due.pop_front());
     if (e <= quiet_until) return;
     checks++;
 
     if (occ_if.tst_shift !== shift_edge(e + 1))
       error($sformatf("edge %0d: tst_shift %b, expected %b", e, occ_if.tst_shift, shift_edge(e + 1)
             ));
+    if (shift_edge(e + 1)) pulses_checked++;
 
-    if (shift_edge(e)) begin
-      if (scan_in !== dec_chains(dec_state))
-        error($sformatf(
-              "edge %0d, period %0d, offset %0d: scan_in differs", e, period_of(e), offset_of(e)));
-      pulses_checked++;
-    end
+    clear_expected[e+1] = mask_edge(e + 1);
+    step_expected[e+1]  = step_edge(e + 1);
+    period_at[e+1]      = started && e + 1 > c ? period_of(e + 1) : -1;
+    controls_due.push_back(e + 1);
 
     expected_so = '0;
     if (shift_edge(e - 1)) expected_so = compact(so_at[e], observe_at[period_of(e-1)]);
     if (ate_so !== expected_so)
       error($sformatf("edge %0d: ate_so %h, expected %h", e, ate_so, expected_so));
     if (expected_so != '0) so_nonzero++;
+  endtask
+
+  // In the round trip sweep the bench learns of an overrun only from its strobe, some clk_sys
+  // cycles after the framer took it, so the next period's first mask-load edges are expected
+  // before it is known. The controls are therefore compared CONTROL_LAG edges late, and an edge
+  // of a period that the overrun cut off is expected to carry neither clear nor step.
+  task automatic check_controls(input int e);
+    bit clear;
+    bit step;
+    logic [LFSR_WIDTH-1:0] inject;
+    bit held;
+    string where;
+    where = period_at[e] < 0 ? $sformatf("edge %0d", e) :
+        $sformatf("edge %0d, period %0d, offset %0d", e, period_at[e], offset_of(e));
+    held   = period_at[e] > period_limit;
+    clear  = clear_expected[e] && !held;
+    step   = step_expected[e] && !held;
+    inject = step ? spread(si_at[e]) : '0;
+    if (clear_at[e] !== clear || step_at[e] !== step)
+      error($sformatf("%s: ate_clear %b ate_step %b, expected %b %b", where, clear_at[e],
+                      step_at[e], clear, step));
+    if (inject_at[e] !== inject)
+      error($sformatf("%s: ate_inject %h, expected %h", where, inject_at[e], inject));
+    if (clear) clears_checked++;
+    if (step) steps_checked++;
+    if (held) held_checked++;
+    clear_at.delete(e);
+    step_at.delete(e);
+    inject_at.delete(e);
+    clear_expected.delete(e);
+    step_expected.delete(e);
+    period_at.delete(e);
   endtask
 
   task automatic drive_edge(input int e);
@@ -527,10 +533,13 @@ module ate_tb;
     junk_start = 0;
   endtask
 
+  // while the framer holds, the generator sees neither clear nor step
   task automatic test_overrun();
+    int unsigned held_before;
     for (int s = 0; s < 2; s++) begin
       configure($urandom_range(4), $urandom_range(20, 1), 15, 5, 0);
       drop_request = s == 0 ? 1 : 0;
+      held_before  = held_checked;
       fork
         run_session(2);
         begin
@@ -540,6 +549,7 @@ module ate_tb;
           junk_start   = 1;
         end
       join
+      if (held_checked == held_before) error("no edge checked after the overrun");
       junk_start   = 0;
       drop_request = -1;
     end
@@ -562,17 +572,18 @@ module ate_tb;
   // stop clk_tst after a falling edge, check every output holds, then resume
   task automatic hold_check_stopped(input int sys_cycles);
     logic [ATE_CHANNELS-1:0] so_held;
-    logic [NUM_CHAINS-1:0] scan_held;
+    logic [LFSR_WIDTH+1:0] controls_held;
     logic shift_held;
     @(negedge clk_tst);
     tst_run = 1'b0;
     #(tst_half / 2);
     so_held = ate_so;
-    scan_held = scan_in;
+    controls_held = {prpg_if.ate_clear, prpg_if.ate_step, prpg_if.ate_inject};
     shift_held = occ_if.tst_shift;
     repeat (sys_cycles) begin
       @(posedge clk_sys);
-      if (ate_so !== so_held || scan_in !== scan_held || occ_if.tst_shift !== shift_held)
+      if (ate_so !== so_held || occ_if.tst_shift !== shift_held ||
+          {prpg_if.ate_clear, prpg_if.ate_step, prpg_if.ate_inject} !== controls_held)
         error("outputs changed while clk_tst was stopped");
       checks++;
     end
@@ -716,7 +727,6 @@ module ate_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    read_dec_table();
     tst_half = TST_HALF_MIN + 2 * $urandom_range(TST_HALF_SPREAD);
     // the round trip is measured at the specified 32 MHz, drifting slowly through every phase
     if (test_name == "round_trip") tst_half = TST_HALF_NOMINAL;
@@ -758,13 +768,15 @@ module ate_tb;
     endcase
 
     tst_ticks(8);
+    while (controls_due.size() > 0 && controls_due[0] <= n) check_controls(controls_due.pop_front());
     if (request_max > 0.0)
       $display(
           "last shift pulse to capture_req: %.2f to %.2f tester cycles", request_min, request_max
       );
-    $display("%0d edges checked, %0d shift pulses, %0d nonzero ate_so", checks, pulses_checked,
-             so_nonzero);
-    if (checks == 0 || pulses_checked == 0) error("nothing compared");
+    $display("%0d edges checked, %0d shift pulses, %0d clear and %0d step edges, %0d nonzero ate_so",
+             checks, pulses_checked, clears_checked, steps_checked, so_nonzero);
+    if (checks == 0 || pulses_checked == 0 || clears_checked == 0 || steps_checked == 0)
+      error("nothing compared");
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;

@@ -60,10 +60,13 @@ module misr_tb;
     return {state[62:0], state[63] ^ state[62] ^ state[60] ^ state[59]};
   endfunction
 
+  // phase shifter, read from the table in doc/tables.rst
+  int unsigned shifter_rows[NUM_CHAINS][3];
+
   function automatic logic [NUM_CHAINS-1:0] phase_shift(input logic [LFSR_WIDTH-1:0] state);
     logic [NUM_CHAINS-1:0] bits;
     for (int i = 0; i < NUM_CHAINS; i++)
-    bits[i] = state[PRPG_SHIFTER[i][0]] ^ state[PRPG_SHIFTER[i][1]] ^ state[PRPG_SHIFTER[i][2]];
+    bits[i] = state[shifter_rows[i][0]] ^ state[shifter_rows[i][1]] ^ state[shifter_rows[i][2]];
     return bits;
   endfunction
 
@@ -82,38 +85,51 @@ module misr_tb;
   // observation compactor, read from the table in doc/tables.rst
   int unsigned obs_rows[NUM_TP][3];
   int unsigned obs_rows_read;
+  int unsigned shifter_rows_read;
 
-  task automatic read_obs_table(input string path);
+  // the phase shifter and observation compactor tables of doc/tables.rst
+  task automatic read_tables(input string path);
     int fd;
+    int table_id;
     int point;
     int a;
     int b;
     int c;
-    bit in_table;
     string line;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       error($sformatf("cannot open %s", path));
       return;
     end
-    in_table = 0;
+    table_id = 0;
     point = -1;
     obs_rows_read = 0;
-    while (!$feof(fd) && obs_rows_read < NUM_TP) begin
+    shifter_rows_read = 0;
+    while (!$feof(fd)) begin
       void'($fgets(line, fd));
-      if (line == "Observation compactor\n") in_table = 1;
-      else if (in_table && $sscanf(line, "   * - %d", a) == 1) point = a;
-      else if (in_table && point >= 0 && $sscanf(line, "     - %d, %d, %d", a, b, c) == 3) begin
-        if (point >= NUM_TP) begin
-          error($sformatf("observation compactor row %0d in %s", point, path));
-        end else begin
+      if (line == "PRPG phase shifter\n") table_id = 1;
+      else if (line == "Space compactor\n") table_id = 0;
+      else if (line == "Observation compactor\n") table_id = 2;
+      else if (table_id != 0 && $sscanf(line, "   * - %d", a) == 1) point = a;
+      else if (table_id != 0 && point >= 0 &&
+               $sscanf(line, "     - %d, %d, %d", a, b, c) == 3) begin
+        if (table_id == 1 && point < NUM_CHAINS &&
+            a < LFSR_WIDTH && b < LFSR_WIDTH && c < LFSR_WIDTH) begin
+          shifter_rows[point] = '{a, b, c};
+          shifter_rows_read++;
+        end else if (table_id == 2 && point < NUM_TP) begin
           obs_rows[point] = '{a, b, c};
           obs_rows_read++;
+        end else begin
+          error($sformatf("%s row %0d in %s",
+                          table_id == 1 ? "phase shifter" : "observation compactor", point, path));
         end
         point = -1;
       end
     end
     $fclose(fd);
+    if (shifter_rows_read != NUM_CHAINS)
+      error($sformatf("%0d phase shifter rows in %s", shifter_rows_read, path));
     if (obs_rows_read != NUM_TP)
       error($sformatf("%0d observation compactor rows in %s", obs_rows_read, path));
   endtask
@@ -198,6 +214,11 @@ module misr_tb;
   logic [LFSR_WIDTH-1:0] model_state;
   logic [NUM_CHAINS-1:0] model_scan_in;
   bit prpg_known;
+  bit lbist_on;
+  bit ate_on;
+  bit reset_on;
+  int unsigned prpg_moves[5];
+  int unsigned prpg_held;
   int unsigned interval_hold;
   logic [LFSR_WIDTH-1:0] interval_held;
   logic [NUM_TP-1:0] model_obs_reg;
@@ -271,7 +292,6 @@ module misr_tb;
       model_final_fail = 0;
       model_interval_done = 0;
       model_interval_fail = 0;
-      prpg_known = 0;
       interval_hold = 0;
       model_obs_reg = '0;
       model_obs_data = '0;
@@ -322,15 +342,39 @@ module misr_tb;
         model_so = so_word;
         model_capture = so_word & ~mask_if.chain_mask;
       end
+    end
 
-      if (prpg_if.load) begin
-        model_state = prpg_step(prpg_if.seed);
-        model_scan_in = phase_shift(prpg_if.seed);
-        prpg_known = 1;
-      end else if (prpg_if.shift) begin
-        model_scan_in = phase_shift(model_state);
-        model_state   = prpg_step(model_state);
-      end
+    // Generator: the lbist side moves it only with the mux on clk_sys alone and outside an ate
+    // session, the tester side only with the mux on clk_tst alone in one. A system reset needs
+    // the clk_sys side alone.
+    reset_on = prpg_if.sys_open && !prpg_if.tst_open;
+    lbist_on = reset_on && !prpg_if.ate_session;
+    ate_on = prpg_if.tst_open && !prpg_if.sys_open && prpg_if.ate_session;
+    if (rst && reset_on) begin
+      model_state = '0;
+      model_scan_in = '0;
+      prpg_known = 1;
+      prpg_moves[0]++;
+    end else if (lbist_on && prpg_if.load) begin
+      model_state = prpg_step(prpg_if.seed);
+      model_scan_in = phase_shift(prpg_if.seed);
+      prpg_known = 1;
+      prpg_moves[1]++;
+    end else if (lbist_on && prpg_if.shift) begin
+      model_scan_in = phase_shift(model_state);
+      model_state   = prpg_step(model_state);
+      prpg_moves[2]++;
+    end else if (ate_on && prpg_if.ate_clear) begin
+      model_state = '0;
+      model_scan_in = '0;
+      prpg_moves[3]++;
+    end else if (ate_on && prpg_if.ate_step) begin
+      model_scan_in = phase_shift(model_state);
+      model_state   = prpg_step(model_state) ^ prpg_if.ate_inject;
+      prpg_moves[4]++;
+    end else if (rst || prpg_if.load || prpg_if.shift || prpg_if.ate_clear ||
+                 prpg_if.ate_step) begin
+      prpg_held++;
     end
   end
 
@@ -406,6 +450,16 @@ module misr_tb;
     while (flip == '0);
     return value ^ flip;
   endfunction
+
+  // mux held on clk_sys outside an ate session, no tester controls
+  task automatic lbist_side();
+    prpg_if.sys_open = 1;
+    prpg_if.tst_open = 0;
+    prpg_if.ate_session = 0;
+    prpg_if.ate_clear = 0;
+    prpg_if.ate_step = 0;
+    prpg_if.ate_inject = '0;
+  endtask
 
   // stimulus, changed just after each rising edge
   task automatic tick();
@@ -825,6 +879,50 @@ module misr_tb;
     end
   endtask
 
+  // Shared generator: mux enables, session kind, reset and both sides' controls at random. The
+  // mux setting and session kind are held for a few cycles at a time, and the session kind
+  // mostly matches the side, so that each side runs long stretches. Load and shift, and clear
+  // and step, stay exclusive and a load's seed nonzero, as the bound checker requires.
+  task automatic test_shared_gen(input int unsigned cycles);
+    int unsigned side;
+    bit session;
+    for (int n = 0; n < cycles; n++) begin
+      int unsigned lbist_pick;
+      int unsigned ate_pick;
+      if (n == 0 || $urandom_range(7) == 0) begin
+        side = $urandom_range(9);
+        session = (side >= 4 && side < 8) == ($urandom_range(3) != 0);
+      end
+      misr_if.load = 0;
+      misr_if.unload = 0;
+      misr_if.pattern_last = 0;
+      misr_if.interval_last = 0;
+      misr_if.slice_last = 0;
+      misr_if.golden = random_word();
+      misr_if.interval_sig = random_word();
+      drive_so(random_chains(), 0, 'x);
+      drive_obs();
+
+      // sides: 0 to 3 clk_sys, 4 to 7 clk_tst, 8 both enables, 9 neither
+      rst = $urandom_range(99) < 3;
+      prpg_if.sys_open = side < 4 || side == 8;
+      prpg_if.tst_open = (side >= 4 && side < 8) || side == 8;
+      prpg_if.ate_session = session;
+      lbist_pick = $urandom_range(99);
+      prpg_if.load = lbist_pick < 10;
+      prpg_if.shift = lbist_pick >= 10 && lbist_pick < 65;
+      do prpg_if.seed = random_word(); while (prpg_if.seed == '0);
+      ate_pick = $urandom_range(99);
+      prpg_if.ate_clear = ate_pick < 8;
+      prpg_if.ate_step = ate_pick >= 8 && ate_pick < 65;
+      prpg_if.ate_inject = $urandom_range(1) ? random_word() : LFSR_WIDTH'($urandom_range(255));
+      tick();
+    end
+    rst = 0;
+    lbist_side();
+    idle(0);
+  endtask
+
   // random observation mask with about percent of the points masked
   function automatic logic [NUM_TP-1:0] random_obs_mask(input int unsigned percent);
     logic [NUM_TP-1:0] mask;
@@ -981,6 +1079,9 @@ module misr_tb;
     model_obs_step = 0;
     model_first = 1;
     misr_if.interval_compare = 0;
+    prpg_moves = '{default: 0};
+    prpg_held = 0;
+    lbist_side();
     rst = 1;
     idle(0);
     idle(0);
@@ -989,7 +1090,7 @@ module misr_tb;
     idle(0);
     if (misr_if.signature !== '0 || ctrl_if.misr_value !== '0) error("misr not 0 after reset");
     check_compactor_table();
-    read_obs_table(obs_table_path);
+    read_tables(obs_table_path);
     check_obs_table();
 
     case (test_name)
@@ -1029,6 +1130,7 @@ module misr_tb;
         obs_mask = random_obs_mask(25);
         test_phase(4'h5);
       end
+      "shared_gen": test_shared_gen(6000);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1039,9 +1141,19 @@ module misr_tb;
              prpg_checks, capture_checks);
     $display("observation steps %0d (%0d with a nonzero register), obs_data checks %0d", obs_steps,
              obs_steps_nonzero, obs_data_checks);
-    if (slices_run == 0 || finals_checked == 0 || prpg_checks == 0 || capture_checks == 0)
-      error("nothing compared");
-    if (obs_steps == 0) error("no observation step compared");
+    $display("generator resets %0d, loads %0d, shifts %0d, clears %0d, steps %0d, held %0d",
+             prpg_moves[0], prpg_moves[1], prpg_moves[2], prpg_moves[3], prpg_moves[4], prpg_held);
+    if (test_name == "shared_gen") begin
+      if (prpg_checks == 0 || prpg_held == 0) error("nothing compared");
+      foreach (prpg_moves[k])
+      if (prpg_moves[k] == 0)
+        error($sformatf("no generator %s", k == 0 ? "reset" : k == 1 ? "load" : k == 2 ? "shift" :
+                        k == 3 ? "clear" : "step"));
+    end else begin
+      if (slices_run == 0 || finals_checked == 0 || prpg_checks == 0 || capture_checks == 0)
+        error("nothing compared");
+      if (obs_steps == 0) error("no observation step compared");
+    end
     if (test_name.substr(0, 2) == "tp_" && obs_steps_nonzero == 0)
       error("no observation step with a nonzero register");
     if (test_name.substr(0, 2) != "tp_" && obs_steps_nonzero != 0)

@@ -19,6 +19,7 @@ module occ_tb;
   logic rst;
   logic rst_tst_n;
   logic [NUM_GROUPS-1:0] dom_clk;
+  logic mux_clk;
 
   wtn_occ_if occ_if ();
   wtn_ctrl_if ctrl_if ();
@@ -32,7 +33,8 @@ module occ_tb;
       .rst_tst_n(rst_tst_n),
       .occ_if(occ_if),
       .ctrl_if(ctrl_if),
-      .dom_clk(dom_clk)
+      .dom_clk(dom_clk),
+      .mux_clk(mux_clk)
   );
 
   // clocks
@@ -357,13 +359,13 @@ module occ_tb;
     mux_fall = -1;
   end
 
-  always @(posedge dut.mux_clk) begin
+  always @(posedge mux_clk) begin
     if (mux_fall >= 0 && $realtime - mux_fall < SYS_LOW)
       error($sformatf("mux output low phase of %0t ps", $realtime - mux_fall));
     mux_rise = $realtime;
   end
 
-  always @(negedge dut.mux_clk) begin
+  always @(negedge mux_clk) begin
     mux_fall = $realtime;
     if (mux_rise >= 0 && $realtime - mux_rise != SYS_HIGH && $realtime - mux_rise != tester_half)
       error($sformatf("mux output high phase of %0t ps", $realtime - mux_rise));

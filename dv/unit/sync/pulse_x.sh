@@ -11,7 +11,7 @@ liberty=$cells/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 mkdir -p "$build"
 
 pulse_sources="rtl/wtn_sync.sv rtl/wtn_sync_pulse.sv"
-ate_sources="rtl/wtn_pkg.sv rtl/wtn_tables_pkg.sv rtl/wtn_ate_if.sv rtl/wtn_mask_if.sv rtl/wtn_occ_if.sv \
+ate_sources="rtl/wtn_pkg.sv rtl/wtn_tables_pkg.sv rtl/wtn_ate_if.sv rtl/wtn_mask_if.sv rtl/wtn_occ_if.sv rtl/wtn_prpg_if.sv \
   rtl/wtn_sync.sv rtl/wtn_sync_pulse.sv rtl/wtn_sync_handshake.sv rtl/wtn_rst_sync.sv rtl/wtn_dec.sv \
   rtl/wtn_cmp.sv rtl/wtn_ate.sv dv/unit/sync/pulse_x_ate.sv"
 

@@ -20,13 +20,16 @@ module pulse_x_ate
     output logic                    tst_reset,
     output logic                    tst_shift,
     output logic [ATE_CHANNELS-1:0] ate_so,
-    output logic [  NUM_CHAINS-1:0] scan_in
+    output logic                    ate_clear,
+    output logic                    ate_step,
+    output logic [  LFSR_WIDTH-1:0] ate_inject
 );
 
   // the interfaces end here, so that the netlist has flat ports
   wtn_ate_if ate_if ();
   wtn_mask_if mask_if ();
   wtn_occ_if occ_if ();
+  wtn_prpg_if prpg_if ();
 
   assign ate_if.cfg = cfg;
   assign ate_if.entered = entered;
@@ -40,6 +43,9 @@ module pulse_x_ate
   assign overrun = ate_if.overrun;
   assign tst_reset = ate_if.tst_reset;
   assign tst_shift = occ_if.tst_shift;
+  assign ate_clear = prpg_if.ate_clear;
+  assign ate_step = prpg_if.ate_step;
+  assign ate_inject = prpg_if.ate_inject;
 
   wtn_ate u_ate (
       .clk_sys  (clk_sys),
@@ -52,7 +58,7 @@ module pulse_x_ate
       .ate_si   (ate_si),
       .ate_so   (ate_so),
       .dom_so   (dom_so),
-      .scan_in  (scan_in)
+      .prpg_if  (prpg_if.dec)
   );
 
 endmodule

@@ -160,6 +160,7 @@ module ate_x_tb;
   localparam int unsigned PARK_TIME = 300000;
   localparam int unsigned NUM_CHAINS = 160;
   localparam int unsigned ATE_CHANNELS = 8;
+  localparam int unsigned LFSR_WIDTH = 64;
   localparam int unsigned COMP_CFG_W = 36;
 
   reg clk_sys = 1'b0;
@@ -168,6 +169,7 @@ module ate_x_tb;
   reg rst_tst_n;
   reg ended;
   reg capture_ack;
+  reg [ATE_CHANNELS-1:0] ate_si;
   reg tst_parked = 1'b0;
   reg checking = 1'b0;
   wire running;
@@ -177,7 +179,9 @@ module ate_x_tb;
   wire tst_reset;
   wire tst_shift;
   wire [ATE_CHANNELS-1:0] ate_so;
-  wire [NUM_CHAINS-1:0] scan_in;
+  wire ate_clear;
+  wire ate_step;
+  wire [LFSR_WIDTH-1:0] ate_inject;
 
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -193,7 +197,7 @@ module ate_x_tb;
       .capture_ack(capture_ack),
       .scan_select(1'b0),
       .ate_mask   ({NUM_CHAINS{1'b0}}),
-      .ate_si     ({ATE_CHANNELS{1'b0}}),
+      .ate_si     (ate_si),
       .dom_so     ({NUM_CHAINS{1'b0}}),
       .running    (running),
       .capture_req(capture_req),
@@ -202,7 +206,9 @@ module ate_x_tb;
       .tst_reset  (tst_reset),
       .tst_shift  (tst_shift),
       .ate_so     (ate_so),
-      .scan_in    (scan_in)
+      .ate_clear  (ate_clear),
+      .ate_step   (ate_step),
+      .ate_inject (ate_inject)
   );
 
   always #SYS_HALF clk_sys = ~clk_sys;
@@ -261,6 +267,8 @@ module ate_x_tb;
     rst_tst_n = 1'b0;
     ended = 1'b0;
     capture_ack = 1'b0;
+    // ones, so that ate_inject follows ate_step rather than folding to 0 in synthesis
+    ate_si = {ATE_CHANNELS{1'b1}};
     repeat (4) @(posedge clk_sys);
     #1 rst = 1'b0;
     #100000 rst_tst_n = 1'b1;
