@@ -28,6 +28,8 @@ proofs=(
   wtn_fv_qch:prove
   wtn_fv_seq_abort:bmc
   wtn_fv_mask:
+  wtn_fv_prpg:prove
+  wtn_fv_prpg:cover
 )
 if [[ $# -gt 0 ]]; then
   proofs=("$@")
