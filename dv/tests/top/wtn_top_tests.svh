@@ -90,6 +90,7 @@
   `include "t_los_end.svh"
   `include "t_phase.svh"
   `include "t_tp.svh"
+  `include "t_ate_slice.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -174,6 +175,10 @@
   `WTN_TEST(ate_sys_reset_1, t_ate_sys_reset_1())
   `WTN_TEST(ate_sys_reset_2, t_ate_sys_reset_2())
   `WTN_TEST(ate_sys_reset_20, t_ate_sys_reset_20())
+  `WTN_TEST(ate_end_slice_host, t_ate_end_slice_host())
+  `WTN_TEST(ate_end_slice_reset, t_ate_end_slice_reset())
+  `WTN_TEST(keyon_ate_slice, t_keyon_ate_slice())
+  `WTN_TEST(ate_parked_slice, t_ate_parked_slice())
   `WTN_TEST(net_sibs, t_net_sibs())
   `WTN_TEST(net_access, t_net_access())
   `WTN_TEST(net_diag_read, t_net_diag_read())
