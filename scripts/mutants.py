@@ -11,12 +11,17 @@ run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test: unit-<
                        unit suite), unit-<name>:<test>[,<test>], top:<test>, eqy:<module> and
                        equiv:<module>, which prove the mutated module equivalent with eqy or with
                        the equiv passes of Yosys, or pdr:<module> and pdr-macros:<module>, which
-                       prove it equivalent to the original from reset with SymbiYosys
+                       prove it equivalent to the original from reset with SymbiYosys, or
+                       formal:<proof>[:<task>], which runs that proof of dv/formal on the copy
+                       (its default tasks where none is named) and kills the row only with a
+                       counterexample; a passing proof leaves it not killed, and an error, a
+                       time-out or an undecided engine is reported as such
 
 MUTANT_WORKERS (4) rows run side by side, MUTANT_JOBS (2) make jobs of a build, MUTANT_OPT_FAST
 (-O0) the c++ optimization of the mutant builds, MUTANT_CPU_LIMIT (3600) seconds of cpu for each
-process of a build, test or proof, MUTANT_PROOF_LIMIT (300) for each engine of a pdr proof, and
-MUTANT_WALL_LIMIT (21600) seconds for any one command.
+process of a build, test or proof, MUTANT_PROOF_LIMIT (300) for each engine of a pdr proof,
+MUTANT_FORMAL_LIMIT (1200) for each process of a formal: proof, and MUTANT_WALL_LIMIT (21600)
+seconds for any one command.
 """
 import csv
 import os
@@ -430,6 +435,67 @@ def prove_from_reset(row, work):
     return "equivalent" if status == 0 and re.search(r"DONE \(PASS, rc=0\)", log) else "not proved"
 
 
+# formal:<proof>[:<task>] rows: one SymbiYosys proof of dv/formal run on the mutated copy. The
+# proof file is copied with every entry of its [files] section made absolute, and an entry that
+# points into rtl/ points into the copy instead. The proof must have passed on the original.
+FORMAL_LIMIT = int(os.environ.get("MUTANT_FORMAL_LIMIT", "1200"))
+FILES_ENTRY = re.compile(r"^(\s*(?:[\w!]+\s+)*[\w!]+:\s+)?(\S.*?)\s*$")
+
+
+def formal_proof(test):
+    proof, _, task = test.split(":", 1)[1].partition(":")
+    return proof, task
+
+
+def formal_script(proof, rtl):
+    source = ROOT / "dv" / "formal" / f"{proof}.sby"
+    lines = []
+    section = None
+    for text in source.read_text().splitlines():
+        header = re.match(r"^\[(\w+)", text)
+        if header:
+            section = header.group(1)
+        elif section == "files" and text.strip() and not text.lstrip().startswith("#"):
+            match = FILES_ENTRY.match(text)
+            prefix, entry = match.group(1) or "", match.group(2)
+            *name, path = entry.split()
+            resolved = (source.parent / path).resolve()
+            if resolved.is_relative_to(ROOT / "rtl"):
+                resolved = rtl / resolved.relative_to(ROOT / "rtl")
+            text = prefix + " ".join(name + [str(resolved)])
+        lines.append(text)
+    return "\n".join(lines) + "\n"
+
+
+def prove_formal(test, work):
+    # A kill is a failed assertion with a counterexample trace. A cover task that misses a cover
+    # point has none, and neither has an engine stopped by a limit.
+    proof, task = formal_proof(test)
+    if not (ROOT / "dv" / "formal" / f"{proof}.sby").exists():
+        return "proof error (no such proof)"
+    folder = work / "formal"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    (folder / f"{proof}.sby").write_text(formal_script(proof, work / "rtl"))
+    args = ["sby", "-f", f"{proof}.sby"] + ([task] if task else [])
+    status = command(args, dict(os.environ), folder / "proof.log", cwd=folder, cpu_limit=FORMAL_LIMIT,
+                     whole=False)
+    log = (folder / "proof.log").read_text(errors="replace")
+    done = re.findall(r"DONE \((\w+), rc=\d+\)", log)
+    if status is None:
+        return "proof stopped by the wall-clock backstop"
+    if not done:
+        return "proof error (no result)"
+    if any(result == "FAIL" for result in done):
+        if re.search(r"(counterexample trace|Assert failed|failed assertion)", log):
+            return "killed"
+        return "proof failed without a counterexample"
+    if all(result == "PASS" for result in done) and status == 0:
+        return "not killed"
+    worst = next(result for result in done if result != "PASS")
+    return {"UNKNOWN": "proof undecided", "TIMEOUT": "proof timed out"}.get(worst, f"proof {worst.lower()}")
+
+
 # ccache hits across the rows: every bench builds in a folder laid out as the repository, with
 # the same relative paths, so that the C++ of a mutant differs from the original's only where the
 # mutated module's code does. The headers are written just before the compile and are taken in
@@ -506,7 +572,9 @@ def bench_failed(work, test, output):
 
 
 def bench(test):
-    # the build that a test runs in: unit-<name> or top
+    # the build that a test runs in: unit-<name> or top, or the proof of a formal: row
+    if test.startswith("formal:"):
+        return test
     return test.partition(":")[0] if test.startswith("unit-") else "top" if test.startswith("top:") else None
 
 
@@ -515,8 +583,12 @@ def warm(name, tests):
     # Each test named by a row then runs on it, because a row counts as killed only by a test
     # that passes on the original.
     LEDGER.cpu = 0.0
-    work = BUILD_ROOT / f"original-{name}"
+    work = BUILD_ROOT / f"original-{name.replace(':', '-')}"
     lay_out(work)
+    if name.startswith("formal:"):
+        verdict = prove_formal(name, work)
+        return {"status": 0 if verdict == "not killed" else 1, "cpu": LEDGER.cpu, "verdict": verdict,
+                "passing": {name} if verdict == "not killed" else set(), "tests": 1}
     env = mutant_env(work)
     status = command(test_commands(f"{name}:" if name.startswith("unit-") else "top:")[0], env,
                      work / "build.log", cwd=work)
@@ -547,6 +619,10 @@ def run_row(row):
     work = BUILD_ROOT / f"m{row['id']}"
     if not apply(row, work):
         result["verdict"] = "line gone"
+        return result
+    if row["test"].startswith("formal:"):
+        result["verdict"] = prove_formal(row["test"], work)
+        result["test"] = LEDGER.cpu
         return result
     if row["test"].startswith(("eqy:", "equiv:", "pdr:", "pdr-macros:")):
         prove = {"eqy": prove_equivalent, "equiv": prove_structural}.get(row["test"].split(":")[0],
@@ -592,7 +668,7 @@ def notify(condition):
 def cost(row):
     # longest first: top-level builds, then proofs, then the unit benches
     test = row["test"]
-    return 0 if test.startswith("top:") else 1 if test.startswith(("eqy:", "equiv:", "pdr")) else 2
+    return 0 if test.startswith("top:") else 1 if test.startswith(("eqy:", "equiv:", "pdr", "formal:")) else 2
 
 
 def run(selection):
@@ -628,8 +704,9 @@ def run(selection):
             while (picked := next_row()) is not None:
                 row, passing = picked
                 if bench(row["test"]) and not passing:
-                    done[id(row)] = {"verdict": "test fails on the original", "build": 0.0, "test": 0.0,
-                                     "cpu": 0.0}
+                    failing = "proof" if row["test"].startswith("formal:") else "test"
+                    done[id(row)] = {"verdict": f"{failing} does not pass on the original", "build": 0.0,
+                                     "test": 0.0, "cpu": 0.0}
                 else:
                     done[id(row)] = run_one(row)
                 result = done[id(row)]
@@ -642,6 +719,10 @@ def run(selection):
     warm_cpu = sum(w["cpu"] for w in warmed.values())
     for name in benches:
         status = warmed[name]["status"]
+        if name.startswith("formal:"):
+            verdict = "passes" if status == 0 else f"does not pass ({warmed[name]['verdict']})"
+            print(f"original {name} {verdict}, cpu {warmed[name]['cpu']:.0f} s")
+            continue
         print(f"original {name} {'built' if status == 0 else 'did not build'}, "
               f"{len(warmed[name]['passing'])} of {warmed[name]['tests']} named tests pass, "
               f"cpu {warmed[name]['cpu']:.0f} s")
