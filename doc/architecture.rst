@@ -25,7 +25,7 @@ Block diagram
                                 |     |     |             |
                     wtn_prpg_if |     |     | wtn_occ_if  +----> dom_rst_n
                         +-------v-+   |   +-v--------+
-                        | wtn_prpg|   |   | wtn_occ  |----> dom_clk[3:0]
+                        | wtn_prpg|<--|---| wtn_occ  |----> dom_clk[3:0]
                         +----+----+   |   +----^-----+
                              |        |        | clk_sys, clk_tst
                    dom_si <--+        |        |
@@ -36,7 +36,8 @@ Block diagram
                        |  wtn_mask_if
                        +----> dom_test_mode, dom_iso_en, dom_hold_en, dom_mem_bypass
 
-   tester domain: wtn_ate with its framer, wtn_dec (ate_si -> dom_si) and
+   wtn_prpg runs on the clock mux output of wtn_occ (the arrow between them);
+   tester domain: wtn_ate with its framer, wtn_dec (ate_si into wtn_prpg) and
    wtn_cmp (dom_so -> ate_so); diagnosis: wtn_diag with its capture buffer
    behind wtn_ram_1p.
 
@@ -58,7 +59,9 @@ wtn_qch     system    Q-Channel controller, denial and retry, timeouts, watchdog
                       dom_rst_n sequencing and the reset lockout.
 wtn_xctl    system    Test mode, isolation, hold and bypass outputs, per-slice chain mask,
                       static ATE mask.
-wtn_prpg    system    64-bit PRPG, phase shifter and the registered scan-in stage.
+wtn_prpg    system,   64-bit PRPG, phase shifter and the registered scan-in stage, shared
+            tester    by LBIST and ATE decompression. Runs on the clock mux output, and
+                      the mux's gate enables decide which side's controls it takes.
 wtn_misr    system    Registered scan-out stage, chain mask, space compactor, MISR,
                       interval snapshots, golden and interval compares.
 wtn_occ     system,   Glitch-free clock mux, four group clock gates, capture trains,
@@ -68,9 +71,10 @@ wtn_diag    system    Diagnostic schedule, first failing interval, DIAG result a
                       150 x 160-bit capture buffer.
 wtn_ate     tester,   ATE framer: start code, pattern periods, tst_shift, capture request
             system    and overrun, and every crossing between clk_tst and clk_sys.
-wtn_dec     tester    ATE decompressor, a 64-bit LFSR with eight injection points and its
-                      own phase shifter.
+wtn_dec     tester    Injection of the eight ATE channels at stages 8k of the shared PRPG,
+                      and the framer's clear and step passed on to it. No state.
 wtn_cmp     tester    Pattern mask word, static ATE mask and the 160-to-8 XOR compactor.
+wtn_mbist   system    Memory BIST. Specified, not built (see Memory BIST).
 ==========  ========  ==================================================================
 
 The wrappers are wtn_sync (level synchronizer), wtn_sync_pulse (toggle pulse
@@ -86,7 +90,8 @@ Clock domains and crossings
 ---------------------------
 
 clk_sys, clk_tst and tck are asynchronous to each other. Every crossing goes
-through a wrapper.
+through a wrapper, except the controls of the shared PRPG, which the state of
+the clock mux gates instead (see Shared generator).
 
 ==========================  ==========================  =============================
 Signal                      Crossing                    Wrapper
@@ -106,6 +111,8 @@ ATE running, done, overrun  tester to system            wtn_sync, edge detected
 rst_tst_n as tst_reset      port to system              wtn_rst_sync
 entered                     system to tester            wtn_sync
 capture_ack, ended          system to tester            wtn_sync_pulse
+PRPG load, shift, reset     system to mux clock         none, gated by the mux state
+PRPG clear, step, inject    tester to mux clock         none, gated by the mux state
 ==========================  ==========================  =============================
 
 Configuration that a slower domain writes is quasi-static. It changes only
@@ -225,9 +232,24 @@ wtn_gold_if
   int_start.
 
 wtn_prpg_if
-  load sampled at edge e sets the PRPG to step(seed) and the scan-in register to
-  PS(seed). shift sampled at e sets the scan-in register to PS(state) and steps
-  the PRPG. The scan-in register drives dom_si.
+  wtn_prpg runs on the clock mux output, so an edge e below is an edge of that
+  output. Which controls it takes at an edge is given in Shared generator.
+
+  ===========  ========  =======  ==================================================
+  Signal       From      Clock    Meaning
+  ===========  ========  =======  ==================================================
+  load         wtn_seq   clk_sys  Sampled at e, sets the PRPG to step(seed) and the scan-in register to PS(seed).
+  seed         wtn_seq   clk_sys  The slice's seed, read with load.
+  shift        wtn_seq   clk_sys  Sampled at e, sets the scan-in register to PS(state) and steps the PRPG.
+  ate_clear    wtn_dec   clk_tst  The framer's mask-load cycles. Sampled at e, clears the PRPG and the scan-in register.
+  ate_step     wtn_dec   clk_tst  The framer's warm-up and shift cycles. Sampled at e, sets the scan-in register to PS(state) and the PRPG to step(state) XOR ate_inject.
+  ate_inject   wtn_dec   clk_tst  ate_si[k] at stage 8k while ate_step is high, otherwise 0.
+  sys_open     wtn_occ   clk_sys  The clk_sys gate enable of the clock mux (on_sys).
+  tst_open     wtn_occ   clk_tst  The clk_tst gate enable of the clock mux.
+  ate_session  wtn_seq   clk_sys  The ATE scan select, set when the mux first reaches clk_tst in an ATE session, cleared at x0 and by a system reset.
+  scan_in      wtn_prpg  mux      The scan-in register. It drives dom_si.
+  state        wtn_prpg  mux      The LFSR, read by the bound checker.
+  ===========  ========  =======  ==================================================
 
 wtn_misr_if
   load clears the MISR and takes the golden signature. unload sampled at e
@@ -415,6 +437,221 @@ of the captured interval beside the capture buffer and returns it as read word
 5 (DIAG_OBS). The prefetch budget check in wtn_seq_predict takes 13 words with
 TP_ENABLE set.
 
+Shared generator
+----------------
+
+One LFSR, the PRPG phase shifter and one scan-in register in wtn_prpg load the
+chains in LBIST and in ATE sessions. The decompressor's own LFSR, its
+phase-shifter table and the multiplexer at dom_si are gone, so dom_si is always
+the scan-in register. wtn_dec keeps the injection of the eight channel bits at
+stages 8k and passes on the framer's clear (mask-load cycles) and step (warm-up
+and shift cycles). It has no state of its own. The LBIST stream is that of
+release 1.0, and no configuration bit brings back the separate decompressor.
+ATE channel data encoded for release 1.0's decompressor load other values now
+and must be encoded again.
+
+wtn_prpg is clocked by the output of the clock mux, ahead of the group gates,
+so it takes the edges that the domain's clock is made from.
+
+================================  =======  ====================================================
+Session and phase                 Clock    Generator
+================================  =======  ====================================================
+Functional mode                   clk_sys  Holds. A system reset clears it.
+LBIST, every kind                 clk_sys  Loads the seed at the slice load, steps once per shift edge and holds in capture windows and between slices, as in release 1.0.
+ATE quiesce and entry             clk_sys  Holds.
+ATE mux switch, either way        none     No edge.
+ATE start-code wait               clk_tst  Holds.
+ATE mask load                     clk_tst  Cleared at each mask-load edge, the LFSR and the scan-in register to 0.
+ATE warm-up and shift             clk_tst  Steps with injection.
+ATE capture window                clk_sys  Holds.
+ATE exit                          clk_sys  Holds.
+================================  =======  ====================================================
+
+Which side may move the generator follows from the mux's two gate enables,
+sys_open for clk_sys and tst_open for clk_tst. Let sys_side be sys_open AND NOT
+tst_open and tst_side be tst_open AND NOT sys_open. The LBIST load and shift
+pass only on sys_side with ate_session clear, ate_session being the sequencer's
+ATE scan select. The system reset passes only on sys_side. The framer's clear,
+step and injection pass only on tst_side with ate_session set.
+Each enable is low and still while the other clock drives the mux. A framer
+left with a stale step enable by an ATE end (ABORT, STOP, QACTIVE, a tester
+reset, a JTAG reset, a system reset or clk_tst parked mid-shift) therefore never
+steps the generator on clk_sys, and the LBIST controls never act at a clk_tst
+edge. What each reset leaves in the generator is given in the reset section of
+the interface specification.
+
+The constraints declare the clk_sys to clk_mux_tst and clk_tst to clk_mux_sys
+paths false, because by the gating above they carry no event into the
+generator. ate_session changes only while the framer issues no control or the
+mux is on clk_sys. A system reset is the exception, because it clears
+ate_session at once and may cut a tester step, which the next seed load or
+mask-load clear makes harmless. The generator's own paths from one mux clock to
+the other are declared false as well, because a switch leaves both gates closed
+for at least two edges of each clock. clk_sys to clk_mux_sys and clk_tst to
+clk_mux_tst are timed.
+
+Memory BIST
+-----------
+
+Memory BIST is specified for the second release and is not built yet, so this
+section is the plan for it. wtn_mbist will be a unit of the system domain, on
+clk_sys and the synchronized system reset. It issues the March program and the
+address-line tests of the interface specification on the memory test bus and
+compares the read data. It takes its timing from the sequencer's shift strobes
+and the clock controller's group pulses, so it needs no clock of its own and
+no crossing, and it holds no RAM.
+
+==============  ===================  ============================================================
+Interface       Units                Carries
+==============  ===================  ============================================================
+wtn_mbist_if    wtn_seq, wtn_mbist   From wtn_seq the session start with its kind and slice index, the shift strobe of each operation edge, the slice loads and x0. Back to it the failing-compare event, the stop request of STOP_ON_FAIL and the end of the last item.
+wtn_occ_if      wtn_occ, wtn_mbist   The pulse of each group at each clk_sys edge, rising and falling, so that the compare pipeline counts the clock edges of the selected memory, capture pulses included.
+wtn_ctrl_if     wtn_acc, wtn_mbist   The memory BIST registers in cfg, and back MBIST_STATUS0 to MBIST_STATUS2, STATUS.MBIST_SEGS and the fault event that sets FAULT.DET.
+==============  ===================  ============================================================
+
+wtn_seq_predict gains the configuration checks. wtn_pkg gains the addresses and
+field layouts, wtn_acc_regs and wtn_net the registers and their segment ranges,
+and the C header the registers.
+
+The engine walks the list of items with an item counter and counts each item's
+select edge, operations and tail on the shift strobes. At the start of an item
+it takes the memory's group, phase, width and latency. The address counter runs
+up or down between a base and a bound, which for a segment follow from n by
+shifts, and the element and operation counters step through MBIST_ELEM0 to
+MBIST_ELEM7. The written and expected words come from the background, which for
+the checkerboard is address bit 0 XOR bit 0 of the data bit's index. The bus is
+driven from registers on the rising clk_sys edge, with a second set on the
+falling edge for a falling-phase group. For such a memory the issue logic works
+one cycle ahead, from an early copy of the shift strobe that the window counters
+of wtn_seq can give, and the falling-edge registers launch the bus half a period
+later.
+
+Reads in flight sit in a two-entry pipeline with their expected word, width mask
+and position. It advances at each clock edge of the selected memory's group as
+wtn_occ reports it, so a read that straddles a capture window or a slice
+boundary is compared at the right edge. At a read's L-th edge dom_mb_rdata is
+registered on the edge of that pulse, and a falling-edge sample is registered
+again on the next rising edge, as wtn_misr does with dom_so. The XOR and its
+reduction are registered, and the failing-compare event reaches wtn_seq within
+three edges of the compare edge. A failure at the last shift edge of a slice
+therefore still ends a STOP_ON_FAIL session at the next slice load, four edges
+later. The first-failure registers and FAULT.DET are set within the eight
+cycles that the specification allows. x0 clears the issue enable in the cycle
+in which it is decided, and the synchronized system reset clears the bus
+registers.
+
+The checks sit in wtn_seq_predict beside the existing ones and use its five
+stages, so the verdict comes in the same cycle as before. Stage 1 takes the
+fields and checks their ranges, sums the OPS fields, walks the program's
+operations for the read rule (a prefix scan of a two-bit state over at most 32
+operations) and finds A_m and log2(SEG_WORDS) by priority encoders. Stage 2
+forms WORDS_m x OPS_total and min(SEG_WORDS, WORDS_m) x OPS_total, 13 by 6 bits,
+and S_m by a shift. Stage 3 sums the item lengths of a KEYON and of a one-slice
+session, takes the largest segment item, sums S, and multiplies N into the
+(P+1) x C of stage 2. Stage 4 compares, and stage 5 folds the result into cfg_ok. No
+stage divides. STATUS.MBIST_SEGS comes from the same shifts and adders on the
+registers, registered once.
+
+wtn_mbist forms the segment index n = i mod S once per one-slice session in the
+fetch phase, before the first slice load, by five conditional subtractions of
+16S, 8S, 4S, 2S and S from the slice index i, which is below 32. The segment's
+memory follows from comparing n with the running sums B_m, and its base and
+bound from shifts.
+
+The constraints will time the six bus ports against clk_mux_sys and
+clk_mux_sys_fall at every dom_clk port with the 30 % share of the other ports,
+because GROUP and PHASE choose the clock at run time. Paths between a
+falling-phase shift pulse and a capture pulse of the same group, in either
+order, are at least two and a half periods long, since whole periods without a
+pulse separate the two kinds (see Staggered shift). They get a multicycle
+exception with that reason and are not declared false, because they are real
+paths.
+
+Where the plan is silent, the specification chooses as follows.
+
+* A read whose data would come after the last shift edge of a KEYON slice is
+  compared in the next slice, because no dom_clk pulse reaches the memory
+  between slices and every shift edge stays usable. A one-slice session counts
+  the tail in its fit check instead, because the domain is reset after it.
+* A read is compared at the memory's L-th clock edge, capture pulses included,
+  because a memory's read path moves at every edge of its clock.
+* The memory under test stays selected, with no operation, through capture
+  windows and slice boundaries, because an unselected memory takes its
+  functional port, whose scan data could write over the cells under test at a
+  capture pulse.
+* Every item starts with a select edge, so that a falling-phase memory's first
+  operation is launched a whole period ahead inside the slice and two memories
+  are never selected together.
+* Every item ends with a tail of L_m edges, because all memories return their
+  data on one port through the domain's select.
+* The one-slice fit check takes the largest segment of the configuration, so
+  that acceptance does not depend on the slice index and firmware checks a
+  configuration once.
+* The address-line test writes all zeros at address 0 and all ones at 2^k,
+  rewrites address 0 for each bit and reads both, so that every data bit sees
+  both values and a decoder fault is found in either direction.
+* The checkerboard is logical, because the block does not know how the
+  memories scramble their bits and rows.
+* RUN refuses a program with a read that does not expect the last value
+  written, because it would fail on a good memory.
+* The memory BIST fields are checked only with an enable set, and a descriptor
+  only with its own enable, so that with memory BIST off RUN checks what it
+  checked before and unused descriptors need no setting.
+* An ATE start ignores the enables, because an ATE session never runs the
+  memory test and so runs nothing half right.
+* STATUS.MBIST_SEGS follows the configuration, as COMP_STATUS.K_MIN does, so
+  that firmware can plan its slice indices before the first RUN.
+* A failing compare fails its slice in FAIL_MAP, STATUS.FAIL and STATUS.PASS,
+  and STATUS.MBIST_FAIL tells it from a logic mismatch, so that firmware that
+  reads only FAIL and FAIL_MAP still sees a memory fault.
+* A compare belongs to the slice in which it comes, because a KEYON read can be
+  compared in the slice after the one that issued it.
+* CFG_MBIST has a STOP_ON_FAIL of its own, so that a session can stop on a
+  memory fault and run on after a logic mismatch, or the reverse.
+* The registers join the session control and status segments of the register
+  network, not a fifth SIB, so that the chain at reset keeps the length that
+  existing tester scans expect.
+* LATENCY is a count with 1 and 2 valid, and SEG_WORDS a word count checked for
+  a power of two, so that the registers read as plain numbers.
+* SEG_WORDS resets to 512, the smallest size that puts four 4,096-word memories
+  into 32 segments, and each descriptor resets to 4,096 words of 32 bits at
+  latency 1 in group 0, so that every reset value is valid.
+* MBIST_STATUS2 gives the last operation issued and COMPLETE, which firmware
+  can hold against the schedule after a stop.
+* The bus lines are 0 while dom_mb_sel is 0 and keep the address and data of
+  the last operation in edges without one, so that the bus is quiet when idle.
+* An item without operations, the address-line test of a one-word memory, keeps
+  its select edge and tail, so that the fit rule has one form for every item.
+* A read whose compare edge would come at or after x0 is not compared, because
+  the exit resets the domain.
+
+Verification is planned as follows. The testbench domain gains four memory
+models behind collars, one of them the coefficient memory of the core under
+test, with different sizes, widths, latencies and clock groups. Their models can
+inject stuck-at cells and bits, transition faults in both directions, coupling
+faults (inversion, idempotent and state) between cells of one segment and of
+different segments, address-decoder faults that force each address bit to 0 or
+1, and read-path faults of latency-2 memories (a stuck bit and a stage that
+keeps an old word). The reference model runs the schedule edge by edge from the
+configuration, with the operation edges, capture pulses and slice boundaries,
+simulates the March and the address-line tests on the memory models and gives
+the expected compares, first failure, progress, S, segment map and both fit
+checks. The top-level tests show each fault found at its memory, address,
+element and operation, address-bit faults found by one-slice sessions as well,
+coupling between segments found by KEYON, no false failure on fault-free
+memories across PHASE, LOS, STAGGER, GROUP_MASK and TP_ENABLE settings and
+both latencies, and KEYON and RUN_SLICE with the same PREDICT, CYCLES and signatures
+with memory BIST enabled as with it off. They check RUN refused at S = 33 and at
+a KEYON one operation edge too short and accepted at the limits, every other
+refusal both ways, each segment reached by its slice index, STOP_ON_FAIL,
+ABORT, QACTIVE, the watchdog and a system reset during an item (bus idle and
+isolation within the abort limit), a diagnostic rerun started by a logic
+mismatch only and running no memory test, and the tests of the earlier releases
+with every enable clear. A bound checker, wtn_mbist_chk, asserts that
+dom_mb_sel has at most one bit set, that the bus is 0 while it is 0 and that no
+operation comes outside the operation edges or at or after x0, and the formal
+target proves the same properties at small sizes.
+
 Changes to the plan
 -------------------
 
@@ -458,3 +695,19 @@ The design differs from the plan in these points. The reasons are the cases in
   without a tester edge. The plan gave no tester clock range, and a detector
   sized for a 4 MHz clk_tst made an ABORT on a parked clock miss the limit of
   24 cycles. The specification now limits a running clk_tst to 24 to 32 MHz.
+* The system reset of the shared generator passes only while the mux is on
+  clk_sys, like the LBIST controls. The plan said nothing about the generator's
+  reset. An ungated reset would act at clk_tst edges in ATE shift, so the
+  clk_sys to clk_mux_tst paths into the generator would carry events. Gated, a
+  short reset during ATE shift can leave the generator uncleared, which is
+  harmless because every slice loads its seed and every ATE pattern clears the
+  generator before it is read.
+* In ATE sessions the chains take the PRPG's scan-in register, loaded with the
+  phase shifter output of the state before each step, where the separate
+  decompressor drove dom_si from its state through its own phase shifter. The
+  plan said nothing about it. The register is the one LBIST needs, so dom_si
+  needs no multiplexer and is a flop output in both kinds of session. It moves
+  the ATE law by one step, shift j taking S(WARMUP + j) in place of
+  S(WARMUP + j + 1), so the first shift can take any state from WARMUP = 8 on,
+  not 7, and the encoding figure in the ATE encoding section of the test plan
+  is taken at a warm-up of 8.

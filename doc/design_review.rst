@@ -8,7 +8,8 @@ of release 1.0 as a whole added R26 to R35. The plan of the second release was
 reviewed by reading, against the requirements and release 1.0's specification
 and constraints, before its design work, and added L1 to L5. A review of the
 launch-on-shift, staggered-shift and test-point work as landed, and of a CI run
-of it, added L6 to L10. The table keeps
+of it, added L6 to L10. L11 was raised in the design of the shared generator.
+The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
 .. list-table::
@@ -477,3 +478,30 @@ each failing case, its severity, the fix and the test or run that covers it.
      - make test-unit-occ, 70 of 70 with the checker. A gate latch opened
        while the clock is high, applied to a copy, failed all 70 tests on
        a_level_length.
+   * - L11
+     - With one generator on clk_sys and clk_tst, a framer left in a warm-up or
+       shift cycle by an ATE end, such as an ABORT with clk_tst parked
+       mid-shift, keeps its step enable until clk_tst runs again. A generator
+       that took it at clk_sys edges would step at every edge of the next
+       LBIST session, and its slices would fail their golden signatures.
+     - medium
+     - The generator takes each side's controls only while the clock mux is on
+       that side alone. The LBIST load and shift pass only with the clk_sys
+       gate enabled, the clk_tst gate closed and the ATE scan select clear, the
+       system reset only with the same two gates, and the framer's clear, step
+       and injection only with the clk_tst gate enabled, the clk_sys gate
+       closed and the ATE scan select set.
+     - make formal, wtn_fv_prpg, proved unbounded with abc pdr: with the mux
+       enables, the session kind and both sides' controls free, the state
+       moves at a clk_sys edge only under an LBIST control and at a clk_tst
+       edge only under an ATE control. Removing either gate term from a copy
+       fails it with a counterexample (mutant rows 188 to 196). Its twins in
+       the bound checker wtn_prpg_chk (a_sys_edge_lbist_only,
+       a_tst_edge_ate_only, a_stale_ate_held, a_stale_lbist_held) run in every
+       simulation. make test-top: ate_end_slice_host and ate_end_slice_reset
+       end an ATE session by ABORT, STOP, QACTIVE, a tester reset, a JTAG
+       reset and a system reset, at a phase and with clk_tst running or parked
+       as drawn from the seed, then run a RUN_SLICE against the model.
+       ate_parked_slice parks clk_tst mid-shift, ends the session by ABORT and
+       runs a RUN_SLICE with clk_tst still parked and another after it
+       restarts, both against the model.

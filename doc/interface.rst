@@ -4,11 +4,11 @@ Watton-LBIST interface specification
 Watton-LBIST (wtn) is placed between one digital domain and the rest of the chip.
 In functional mode it passes the system clock to the domain and stays idle. In a
 test session it quiesces the domain through the Q-Channel, isolates it, loads the
-160 scan chains from the PRPG or from the ATE decompressor, clocks capture through
-its own clock controller, compacts the unloads into the MISR or onto the ATE
-channels, and returns the domain through a functional reset. An LBIST session is
-a fixed sequence of counted phases, so its length is computed before it starts
-and reported in PREDICT.
+160 scan chains from the PRPG, which also serves as the ATE decompressor, clocks
+capture through its own clock controller, compacts the unloads into the MISR or
+onto the ATE channels, and returns the domain through a functional reset. An
+LBIST session is a fixed sequence of counted phases, so its length is computed
+before it starts and reported in PREDICT.
 
 This document gives what is seen at the ports and in the registers. It is the
 reference for the reference model and the tests. The constant tables are listed
@@ -77,6 +77,12 @@ dom_hold_en           out    1      clk_sys     Output hold of the domain.
 dom_mem_bypass        out    1      clk_sys     Memory output bypass.
 dom_tp_en             out    32     clk_sys     Control-point enables of the domain (see Test points).
 dom_tp_obs            in     32     see text    Observation-point nets of the domain (see Test points).
+dom_mb_sel            out    4      see text    Memory test bus select. Not built (see Memory BIST).
+dom_mb_addr           out    12     see text    Memory test bus address. Not built (see Memory BIST).
+dom_mb_wdata          out    32     see text    Memory test bus write data. Not built (see Memory BIST).
+dom_mb_we             out    1      see text    Memory test bus write. Not built (see Memory BIST).
+dom_mb_re             out    1      see text    Memory test bus read. Not built (see Memory BIST).
+dom_mb_rdata          in     32     see text    Memory test bus read data. Not built (see Memory BIST).
 ate_si                in     8      clk_tst     ATE scan-in channels.
 ate_so                out    8      clk_tst     ATE scan-out channels, registered.
 fault_det             out    1      clk_sys     Logic fault found (FAULT.DET).
@@ -153,6 +159,13 @@ Offset       Name            Access  Reset         Description
 0x074        DIAG_OBS        RO      0x0000_0000   Observation register of the captured pattern, bit k = point k.
 0x080-0x090  ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
 0x094        ATE_TP          RW      0x0000_0000   Control-point enables of ATE sessions, bit k = point k.
+0x0A0        CFG_MBIST       RW      0x0002_0000   Memory BIST configuration. Not built (see Memory BIST).
+0x0A4-0x0B0  MBIST_MEM0-3    RW      0x0120_1000   Memory descriptors. Not built (see Memory BIST).
+0x0B4        MBIST_MARCH     RW      0x0000_0006   March program length and background. Not built (see Memory BIST).
+0x0B8-0x0D4  MBIST_ELEM0-7   RW      see text      March elements. Not built (see Memory BIST).
+0x0D8        MBIST_STATUS0   RO      0x0000_0000   First memory test failure. Not built (see Memory BIST).
+0x0DC        MBIST_STATUS1   RO      0x0000_0000   Failing bits of the first failure. Not built (see Memory BIST).
+0x0E0        MBIST_STATUS2   RO      0x0000_0000   Memory test progress. Not built (see Memory BIST).
 ===========  ==============  ======  ============  ============================================
 
 CFG_SESSION
@@ -281,6 +294,8 @@ Bits     Field         Description
 [17]     WAKE_SEEN     QACTIVE rose during an owned session with WAKE_ABORT clear.
 [18]     DIAG_SESSION  The current or last session is a diagnostic session.
 [19]     ATE           The current or last session is an ATE session.
+[20]     MBIST_FAIL    Memory BIST, not built. Reads 0 (see Memory BIST).
+[26:21]  MBIST_SEGS    Memory BIST, not built. Reads 0 (see Memory BIST).
 =======  ============  ==========================================================
 
 After a system reset STATUS reads PHASE = LOCKOUT with READY = 0 until the
@@ -415,6 +430,9 @@ A configuration is invalid when any of these holds:
   TP_ENABLE clear and refused with it set.
 * CFG_DIAG.ENABLE set and an interval 16 x (C+W) below (RETRIES+1) x 3 x
   (PREADY_TIMEOUT+2) + 16.
+
+Memory BIST, which is not built, adds the refusals of its configuration checks
+(see Memory BIST).
 
 LBIST session
 -------------
@@ -650,6 +668,12 @@ that enters each chain in a slice belongs to that slice. Counting the shifts of
 a slice from j = 0 across all its windows, shift j puts PS_i(S_j) into chain i,
 with S_0 = seed and S_(j+1) = step(S_j). dom_si[i] holds that value before the
 shift edge. The PRPG does not step during capture windows or between slices.
+
+The same LFSR, phase shifter and scan-in register load the chains in ATE
+sessions, with the ATE channels injected into the LFSR (see Framing), so dom_si
+is the scan-in register in every session. The sharing has no configuration bit
+and changes no LBIST result. Every signature, PREDICT value and OTP image of
+release 1.0 stays the same.
 
 dom_so is sampled at each shift edge of windows 1 to P, so the value seen at
 shift j of a window is the chain's last cell before that shift. Window w unloads
@@ -918,7 +942,7 @@ qreq_n falls at once, because an ATE session fetches nothing. The quiesce, its
 denial, retries and timeouts, and edges 0 to 3 of the enter are those of an
 LBIST session. After edge 3 the clock controller switches dom_clk to clk_tst.
 When the switch is complete, REQUESTED is cleared, COMP_STATUS.ENTERED is set
-and STATUS.PHASE reads ATE. dom_si then comes from the decompressor until the
+and STATUS.PHASE reads ATE. The PRPG then serves as the decompressor until the
 session ends, and dom_se stays high except in capture windows. The switch is
 requested at edge 3, and STATUS.PHASE reads ENTER until it is complete. With
 CFG_TP.TP_ENABLE set dom_tp_en holds ATE_TP from edge 3 to x0 of the exit, and
@@ -970,6 +994,11 @@ ended event is sent, which resets the framer. A refused request also sends
 it. STATUS.PASS is never set by an ATE session, because the tester judges the
 responses.
 
+The framer moves the PRPG only at tester edges of an ATE session. A framer
+left in a warm-up or shift cycle by any end of the session, with clk_tst running
+or parked, therefore never moves the PRPG at a clk_sys edge, and the next LBIST
+session loads the chains as given in Scan data.
+
 
 Framing
 ^^^^^^^
@@ -998,19 +1027,21 @@ Capture                       c_p + 4 + WARMUP + C to c_p + 3 + WARMUP     K, no
   first listed chain and mask every other chain, 3 as 0. Bits [31:26] are
   ignored. An index above 159 other than 255 selects no chain. In mode 2 a
   first index that selects no chain leaves every chain masked.
-* Decompressor. The decompressor is a 64-bit LFSR with the PRPG's step
-  function. It is cleared at the first mask-load edge c_p. Counting its warm-up
-  and shift cycles from t = 0, the edge of cycle t sets
-  S(t+1) = step(S(t)) ^ inj(ate_si), where inj places ate_si[k] at stage 8k and
-  S(0) = 0. A pattern offers 8 x (WARMUP + C) free variables. Every stage
-  depends on them from the eighth cycle on, so with WARMUP of 7 or more the
-  first shift can take any decompressor state.
-* Shift. Shift j puts DEC_i(S(WARMUP + j + 1)) into chain i, where DEC_i is
-  the XOR of the three stages of row i of the decompressor phase shifter table.
-  The shift pulse of shift j is a rising edge of every dom_clk at the tester
-  edge c_p + 5 + WARMUP + j, one edge after its ate_si sample. No other tester
-  edge pulses dom_clk, and the only other pulses of a period are the clk_sys
-  capture trains of its capture window.
+* Decompression. The PRPG's LFSR and its scan-in register are cleared at
+  each mask-load edge, c_p to c_p + 3. Counting the warm-up and shift cycles
+  from t = 0, the edge of cycle t sets S(t+1) = step(S(t)) ^ inj(ate_si), where
+  inj places ate_si[k] at stage 8k and S(0) = 0, and loads the scan-in register
+  with PS(S(t)), the phase shifter output of the state before the step. Shift j
+  therefore puts PS_i(S(WARMUP + j)) into chain i, with PS_i as in Scan data.
+  The ate_si bits of the last shift cycle reach no chain of the pattern, so of
+  the 8 x (WARMUP + C) channel bits that a pattern offers, 8 x (WARMUP + C - 1)
+  reach the chains. From the eighth cycle on every stage depends on the
+  channel bits, so with WARMUP of 8 or more the first shift can take any LFSR
+  state.
+* Shift. The shift pulse of shift j is a rising edge of every dom_clk at the
+  tester edge c_p + 5 + WARMUP + j, one edge after its ate_si sample. No other
+  tester edge pulses dom_clk, and the only other pulses of a period are the
+  clk_sys capture trains of its capture window.
 * Unload. The shift pulses of period p unload the responses of pattern p-1.
   The value of dom_so just before the pulse of shift j is compacted and
   registered at that edge. ate_so[k] is the XOR of the chains i with
@@ -1084,6 +1115,8 @@ SIB    Segment              Addresses
 APB and the network write one register file. When both write one register in
 the same cycle, the APB write is applied first and the network write in the
 next cycle, so the network's value remains. Access rules lists every meeting.
+Memory BIST, which is not built, adds its registers to the session control and
+status segments (see Memory BIST).
 
 TAP timing
 ^^^^^^^^^^
@@ -1209,7 +1242,7 @@ the sequencer in the reset lockout. There a START is refused with
 COMP_STATUS.REFUSED, and a STOP is ignored because no session runs. A JTAG
 reset during the wait tears the word, which is then not delivered.
 
-A system reset also resets the ATE framer, the decompressor and the compactor.
+A system reset also resets the ATE framer and the compactor.
 The system domain's synchronized reset is caught asynchronously in the tester
 domain and passed on through two clk_tst stages, so ate_so is 0 from the third
 clk_tst edge after edge e1 + 1, and with clk_tst parked from the third edge
@@ -1220,13 +1253,20 @@ tester reset. A system reset never reaches the framer as an 'ended' event or a
 capture acknowledgment. Such an event on its way to the tester domain when the
 system reset comes may be lost.
 
+The PRPG's LFSR and scan-in register are cleared at every clk_sys edge of the
+synchronized system reset at which the clock mux is on clk_sys. A reset that
+lasts until the mux has returned to clk_sys therefore clears them. A shorter
+reset while the mux is on clk_tst can leave them uncleared, which nothing reads,
+because every slice loads its seed and every ATE pattern clears them at its mask
+load.
+
 Tester domain
 ^^^^^^^^^^^^^
 
-A reset of the tester domain alone clears the framer, the decompressor and the
-compactor and drives ate_so to 0. The system domain sees the reset through a
-synchronizer and ends a running ATE session through the abort path. An LBIST
-session is not affected.
+A reset of the tester domain alone clears the framer and the compactor and
+drives ate_so to 0. It does not clear the PRPG, which the framer stops driving.
+The system domain sees the reset through a synchronizer and ends a running ATE
+session through the abort path. An LBIST session is not affected.
 
 Inside the tester domain the reset acts through a two-stage synchronizer on
 clk_tst, so ate_so is 0 from the third clk_tst edge that samples rst_tst_n low.
@@ -1248,8 +1288,8 @@ JTAG domain
 
 trst_n low, or the TAP reaching Test-Logic-Reset, selects IDCODE, clears the
 dropped-update flag of COMP_CFG and closes every SIB. tdo_en is 0. A running ATE session ends through
-the abort path. An LBIST session is not affected. A transfer to the system
-domain that is torn by the reset is not delivered.
+the abort path, and the PRPG is not cleared. An LBIST session is not affected.
+A transfer to the system domain that is torn by the reset is not delivered.
 
 trst_n resets the TAP controller, the instruction register, the dropped-update
 flag, tdo_en, the SIBs, the segments and the requests of the COMP_CFG and
@@ -1274,3 +1314,397 @@ The words of a network transfer in flight when a JTAG reset comes are applied
 all together or not at all, and never twice. Words that have reached the
 system domain are applied, but their answer is dropped, so every segment
 captures 0 the first time it is in the chain after the reset.
+
+Memory BIST
+-----------
+
+Memory BIST is specified for the second release and is not built yet.
+
+The block tests up to four memories of the domain through a memory test bus to
+their collars. It runs a programmable March test at the shift edges of LBIST
+slices, so the memory test takes no cycle of its own, and PREDICT, CYCLES and
+the logic signatures are the same with it as without it. The memory outputs are
+bypassed in LBIST (dom_mem_bypass), so the logic test does not see the
+memories. Every memory enable resets to 0. With all of them clear the block
+runs, checks its configuration and reads its OTP records as it does without
+memory BIST. ATE sessions and diagnostic sessions run no memory test.
+
+Memory test bus
+^^^^^^^^^^^^^^^
+
+=============  =====  =====  ==========  ===============================================
+Port           Dir    Width  Clock       Description
+=============  =====  =====  ==========  ===============================================
+dom_mb_sel     out    4      see text    Bit m selects memory m.
+dom_mb_addr    out    12     see text    Word address.
+dom_mb_wdata   out    32     see text    Write data.
+dom_mb_we      out    1      see text    Write.
+dom_mb_re      out    1      see text    Read.
+dom_mb_rdata   in     32     see text    Read data of the selected memory.
+=============  =====  =====  ==========  ===============================================
+
+Memory m is clocked by dom_clk[g], where g is the GROUP field of MBIST_MEMm, and
+its clock edges are the rising edges of that dom_clk. At a clock edge that
+samples its bit of dom_mb_sel set, a memory takes only the test bus. It writes
+dom_mb_wdata to the word at dom_mb_addr when dom_mb_we is 1, reads that word
+when dom_mb_re is 1 and makes no access when both are 0. The block never sets
+both.
+
+dom_mb_sel never has more than one bit set. It is 0 in reset, in functional
+mode, in ATE and diagnostic sessions and in LBIST sessions with every enable
+clear. In an LBIST session it is 0 up to the first slice load at edge 5 and is
+cleared no later than edge x0 of the exit, on the abort path as well, so it is 0
+ten edges before test mode is released. Between the first slice load and x0,
+the span of the session's slices, it follows the schedule below and keeps its
+value across slice boundaries, where no dom_clk pulses. dom_mb_addr,
+dom_mb_wdata, dom_mb_we and dom_mb_re are 0 while dom_mb_sel is 0.
+
+Memory BIST registers
+^^^^^^^^^^^^^^^^^^^^^
+
+The memory test is configured in CFG_MBIST, MBIST_MEM0 to MBIST_MEM3 (memory m
+at 0x0A4 + 4m), MBIST_MARCH and MBIST_ELEM0 to MBIST_ELEM7 (element k at
+0x0B8 + 4k). It reports in STATUS and in MBIST_STATUS0 to MBIST_STATUS2.
+
+=======  ============  ==========================================================
+Bits     Field         CFG_MBIST description
+=======  ============  ==========================================================
+[3:0]    EN            Bit m set: memory m is tested in LBIST sessions. Reset 0.
+[4]      STOP_ON_FAIL  End a KEYON session at the end of the slice with a failing compare. Reset 0.
+[20:8]   SEG_WORDS     Words per segment of a one-slice session, a power of two from 1 to 4096. Reset 512.
+=======  ============  ==========================================================
+
+=======  ============  ==========================================================
+Bits     Field         MBIST_MEMm description
+=======  ============  ==========================================================
+[12:0]   WORDS         Words of the memory, 1 to 4096. Reset 4096.
+[21:16]  WIDTH         Data bits W of the memory, 1 to 32. Reset 32.
+[25:24]  LATENCY       Read latency L_m in clock edges of the memory, 1 or 2. Reset 1.
+[29:28]  GROUP         Clock group g. The memory is clocked by dom_clk[g]. Reset 0.
+=======  ============  ==========================================================
+
+=======  ============  ==========================================================
+Bits     Field         MBIST_MARCH description
+=======  ============  ==========================================================
+[3:0]    ELEMENTS      Elements of the March program, 1 to 8. Reset 6.
+[4]      BACKGROUND    0 solid, 1 checkerboard. Reset 0.
+=======  ============  ==========================================================
+
+=======  ============  ==========================================================
+Bits     Field         MBIST_ELEMk description
+=======  ============  ==========================================================
+[0]      ORDER         0 ascending addresses, 1 descending.
+[6:4]    OPS           Operations at each address, 1 to 4.
+[9:8]    OP0           First operation: 0 r0, 1 r1, 2 w0, 3 w1.
+[11:10]  OP1           Second operation, coded as OP0.
+[13:12]  OP2           Third operation, coded as OP0.
+[15:14]  OP3           Fourth operation, coded as OP0.
+=======  ============  ==========================================================
+
+=======  ============  ==========================================================
+Bits     Field         STATUS description
+=======  ============  ==========================================================
+[20]     MBIST_FAIL    A memory compare of the last session failed.
+[26:21]  MBIST_SEGS    The segment count S of the current configuration (see
+                       One-slice sessions), 63 for 63 or more and while
+                       SEG_WORDS is invalid, 0 with every EN bit clear.
+=======  ============  ==========================================================
+
+=======  ============  ==========================================================
+Bits     Field         MBIST_STATUS0 description (first failure)
+=======  ============  ==========================================================
+[0]      VALID         A compare has failed, and the fields below describe the first one.
+[2]      ADDR_TEST     The failing read belongs to an address-line test.
+[4:3]    MEMORY        Memory of the failing read.
+[8:5]    STEP          Element 0 to 7 of the program, or bit k of an address-line test.
+[10:9]   OPERATION     Operation 0 to 3 of the element, or of bit k of an address-line test.
+[22:11]  ADDRESS       Address of the failing read.
+[27:23]  SLICE         Slice index of the slice in which the compare came.
+=======  ============  ==========================================================
+
+MBIST_STATUS1 holds the failing bits of the first failure, the read data XOR
+the expected data, with the bits at and above the memory's width at 0.
+
+=======  ============  ==========================================================
+Bits     Field         MBIST_STATUS2 description (progress)
+=======  ============  ==========================================================
+[0]      ISSUED        The last session issued at least one memory operation.
+[1]      COMPLETE      The last session had a memory test, and every item of it ended before x0, every read compared.
+[2]      ADDR_TEST     The last operation issued belongs to an address-line test.
+[4:3]    MEMORY        Memory of the last operation issued.
+[8:5]    STEP          Element or address bit of the last operation issued.
+[10:9]   OPERATION     Operation 0 to 3 of the last operation issued.
+[22:11]  ADDRESS       Address of the last operation issued.
+[27:23]  SEGMENT       Segment n of the last one-slice session, 0 after a KEYON session.
+=======  ============  ==========================================================
+
+CFG_MBIST, MBIST_MEM0 to MBIST_MEM3, MBIST_MARCH and MBIST_ELEM0 to
+MBIST_ELEM7 follow the access rules and the meeting outcomes of the CFG_*
+registers. MBIST_STATUS0 to MBIST_STATUS2 are read-only and can be read while a
+session runs, and MBIST_STATUS2 then shows the position reached so far.
+STATUS.MBIST_SEGS
+follows the configuration registers, and every access that starts after a
+write to them has completed reads the new value. CLEAR and an accepted RUN,
+RUN_SLICE or ATE start clear STATUS.MBIST_FAIL and MBIST_STATUS0 to
+MBIST_STATUS2. In the register network the configuration registers (0x0A0 to
+0x0D4) belong to the session control segment and MBIST_STATUS0 to MBIST_STATUS2
+(0x0D8 to 0x0E0) to the status segment. The network keeps its four SIBs, so
+its chain at reset is unchanged.
+
+March program
+^^^^^^^^^^^^^
+
+Let W be the WIDTH of the memory under test and B(a) the background word of
+address a over bits 0 to W-1. With BACKGROUND = 0 (solid) B(a) is 0. With
+BACKGROUND = 1 (checkerboard) bit b of B(a) is (a + b) mod 2, so within the
+width even addresses hold 0xAAAA_AAAA and odd addresses 0x5555_5555. The
+checkerboard is logical and does not follow the memory's physical bit and row
+order. w0 writes B(a) and w1 its complement. r0 reads and expects B(a), r1 its
+complement. Bits at and above W are written 0 and are not compared.
+
+The program runs elements 0 to ELEMENTS-1 in order over the address range of
+the item. Element k visits the range in ascending order when its ORDER is 0 and
+in descending order when it is 1. At each address it performs OP0 to
+OP(OPS-1) in order before it moves to the next address. Operation fields from
+OPS on, and elements from ELEMENTS on, are ignored. With OPS_total the sum of
+the OPS fields of elements 0 to ELEMENTS-1, the March over a range of G words
+has G x OPS_total operations.
+
+The reset program is March C- on a solid background, 10 operations per word.
+Its two elements of free address order run ascending.
+
+===========  ===========  ======================
+Register     Reset        Element
+===========  ===========  ======================
+MBIST_ELEM0  0x0000_0210  ascending (w0)
+MBIST_ELEM1  0x0000_0C20  ascending (r0, w1)
+MBIST_ELEM2  0x0000_0920  ascending (r1, w0)
+MBIST_ELEM3  0x0000_0C21  descending (r0, w1)
+MBIST_ELEM4  0x0000_0921  descending (r1, w0)
+MBIST_ELEM5  0x0000_0010  ascending (r0)
+MBIST_ELEM6  0x0000_0000  not used
+MBIST_ELEM7  0x0000_0000  not used
+===========  ===========  ======================
+
+Operation timing
+^^^^^^^^^^^^^^^^
+
+Number the shift edges of an LBIST session 1 to Q in time order, through all
+its windows and slices, with Q = N x (P+1) x C for N slices. These are the
+session's operation edges. Every group shifts at every shift edge, so every
+memory has the same Q operation edges. For a memory in group g, operation edge
+j is its clock edge at shift edge j. That is the rising clk_sys edge of the
+shift when PHASE_g is 0, and the falling edge half a period earlier when
+PHASE_g is 1 (see Staggered shift). The other clock edges of a memory in a session are the
+capture pulses of its group, which are rising edges. Operations are issued at
+operation edges only, so the block never operates in a capture window, at a
+settle edge, between slices, in an exit, in an ATE session or in functional
+mode.
+
+The memory test of a session is a list of items, each on one memory. The first
+item starts at operation edge 1, and each later item at the operation edge after
+the last one of the item before it. An item of K operations on memory m takes
+1 + K + L_m operation edges, where L_m is the LATENCY of the memory:
+
+* The first, the select edge, carries no operation.
+* The next K carry the operations of the item in order, one at each edge.
+* The last L_m, the tail, carry no operation.
+
+An item without operations still takes its select edge and its tail. An
+operation occupies one operation edge, and a read is compared while the later
+operations go on, so the memory test adds no clk_sys cycle to a session.
+
+Memory m of an item samples dom_mb_sel[m] = 1 at each of its clock edges from
+the first operation edge of the item to its last tail edge, capture pulses
+included, and 0 at every other clock edge. At an operation edge it samples the
+operation on dom_mb_we, dom_mb_re, dom_mb_addr and dom_mb_wdata. At the other
+edges of the item it samples dom_mb_we and dom_mb_re at 0, with dom_mb_addr and
+dom_mb_wdata unchanged since the last operation. Each value is set at a clk_sys
+edge of the same kind as the clock edge that samples it, falling for a shift
+pulse of a falling-phase group and rising otherwise, no earlier than the
+memory's clock edge before that one and at least one clk_sys period before it.
+
+A read issued at clock edge k of memory m is compared at its clock edge
+k + L_m, which can be an operation edge, a tail edge or a capture pulse. The
+block samples dom_mb_rdata at that edge, on the falling clk_sys edge for a
+shift pulse of a falling-phase group and on the rising edge otherwise. The
+compare fails when any of bits 0 to W-1 differs from the expected data.
+
+No dom_clk pulse reaches the domain between two slices of a KEYON session, so
+the read pipeline of a memory holds there. The schedule continues across the
+boundary. The memory test pauses after the last shift edge of one slice and
+resumes at the first shift edge of the next, and a read issued in the last L_m
+operation edges of a slice is compared at the first clock edges of the next
+slice. A one-slice session hands the domain back after its slice, so its items
+must end by the last shift edge of the slice, which RUN checks.
+
+No operation is issued at the dom_clk pulse of edge x0 or later, and a read
+whose compare edge would come at or after that pulse is not compared.
+
+In LOS the launch edge a is an operation edge and the capture pulse at a+1 is
+a clock edge without an operation. The capture trains, STAGGER and GROUP_MASK
+set only which capture pulses the group of a memory gets, and so where a read
+issued near the end of a window is compared. A masked group gives its memories
+no capture pulse. By the integration rules below, test points neither act on
+nor observe the memory test, so TP_ENABLE changes no memory test result.
+
+KEYON sessions
+^^^^^^^^^^^^^^
+
+A RUN in KEYON mode tests every enabled memory whole. Its items are the March
+over addresses 0 to WORDS-1 of each enabled memory, in the order memory 0 to 3,
+and the March of one memory can span several slices. RUN refuses a KEYON
+session in which
+
+    sum over enabled m of (1 + WORDS_m x OPS_total + L_m)  >  N x (P+1) x C
+
+so an accepted session completes the March of every enabled memory, every read
+compared, by the last shift edge of its last slice. Four memories of 4,096
+words at latency 2 with the reset program need 163,852 operation edges. At
+P = 256 and C = 150 a slice has 38,550, so a KEYON session of 5 slices is
+accepted and one of 4 slices is refused.
+
+One-slice sessions
+^^^^^^^^^^^^^^^^^^
+
+RUN_SLICE, and RUN in SLICE mode, run one slice of index i. The domain is reset
+after the slice, so the memory contents do not survive into a later session,
+and each one-slice session tests a part of the memories. Its items are, in
+order:
+
+1. the address-line test of each enabled memory, in the order memory 0 to 3,
+2. the March over segment n = i mod S.
+
+Address-line test. Let A_m be the address width of memory m, the smallest A
+with 2^A at or above WORDS_m (0 for a memory of one word). For each address bit
+k from 0 to A_m - 1 in ascending order, the test issues four operations at
+consecutive operation edges: a write of all zeros to address 0, a write of all
+ones to address 2^k, a read of address 0 that expects all zeros and a read of
+address 2^k that expects all ones. The data is taken over the memory's width,
+whatever BACKGROUND holds. The test has 4 x A_m operations. An address-decoder
+fault that makes address 2^k reach the word of address 0, or address 0 reach
+that of 2^k, fails one of the two reads. Every one-slice session therefore
+checks each address bit of every enabled memory whole.
+
+Segments. Enabled memory m is split into S_m = ceil(WORDS_m / SEG_WORDS)
+segments of SEG_WORDS words, the last one shorter when WORDS_m is not a
+multiple of SEG_WORDS. The segments are numbered from 0 across the enabled
+memories in memory order, and S is the sum of S_m. With B_m the number of
+segments of the enabled memories below m, segment n lies in memory m when
+B_m <= n < B_m + S_m. It covers the addresses from (n - B_m) x SEG_WORDS up to
+one less than the smaller of (n - B_m + 1) x SEG_WORDS and WORDS_m. Slice index
+i tests segment i mod S, so slice indices 0 to 31 reach every segment when S is
+32 or less. The March of a segment covers the cells of that segment only, so
+coupling between cells of different segments is covered only by a KEYON
+session.
+
+RUN refuses a one-slice session when S is above 32, or when
+
+    sum over enabled m of (1 + 4 x A_m + L_m)
+        + max over enabled m of (1 + min(SEG_WORDS, WORDS_m) x OPS_total + L_m)  >  (P+1) x C
+
+The second term is the longest segment item that the configuration can give,
+so whether a configuration is accepted does not depend on the slice index. With
+four memories of 4,096 words at latency 1, the reset program and the reset
+session (P = 256, C = 150, 38,550 shift edges), SEG_WORDS = 512 gives S = 32
+and 200 + 5,122 = 5,322 operation edges and is accepted. SEG_WORDS = 256 gives
+S = 64 and SEG_WORDS = 4,096 gives 41,162 operation edges, and both are refused.
+
+Configuration checks
+^^^^^^^^^^^^^^^^^^^^
+
+With any EN bit set, RUN and RUN_SLICE are also refused, with ERR = CFG, when
+any of these holds:
+
+* SEG_WORDS is 0, above 4096 or not a power of two.
+* WORDS of an enabled memory is 0 or above 4096, its WIDTH is 0 or above 32, or
+  its LATENCY is 0 or 3.
+* ELEMENTS is 0 or above 8, or the OPS field of an element below ELEMENTS is 0
+  or above 4.
+* A read of the program, taking the operations of elements 0 to ELEMENTS-1 in
+  order, does not expect the value of the last write before it, or comes before
+  any write. Such a program fails on a good memory. March C- meets this rule.
+* A RUN in KEYON mode breaks the rule of KEYON sessions.
+* A one-slice session has S above 32 or breaks the rule of one-slice sessions.
+
+With every EN bit clear none of these is checked. The fields of a memory whose
+EN bit is clear are never checked. The sequencer evaluates these rules beside
+its other RUN checks, in the same pipeline of adders, multipliers, shifts and
+comparators, without a divider, and has their verdict in the same cycle as the
+others. A RUN or RUN_SLICE is therefore answered in the same cycle whether the
+memory test is enabled or not, within the 16 cycles of the access rules. The
+diagnostic session runs no memory test and makes none of these checks, and an
+ATE start does not look at the enables.
+
+Memory test results
+^^^^^^^^^^^^^^^^^^^
+
+A slice passes only if its logic signature matches and none of its memory
+compares fails, and a slice with a failing compare counts as mismatched for
+FAIL_MAP, STATUS.FAIL and STATUS.PASS. A compare belongs to the slice in whose
+span it comes, from the slice load to the next slice load or to x0.
+
+==================================  ==========================================================
+Event                               Outcome
+==================================  ==========================================================
+A compare fails                     STATUS.MBIST_FAIL, STATUS.FAIL, the FAIL_MAP bit of the slice index and FAULT.DET (fault_det) are set no later than the eighth rising clk_sys edge after the compare edge. The first failing compare after a CLEAR or an accepted command also sets MBIST_STATUS0 and MBIST_STATUS1 at that edge, and later ones leave them unchanged.
+A compare fails, STOP_ON_FAIL set   A KEYON session exits at the end of that slice, with x0 at the next slice load edge, as a logic mismatch does with CFG_SESSION.STOP_ON_FAIL. PREDICT is rewritten to x0 + 11 + RESET_HOLD before x0. A failure in the last slice changes nothing.
+Last item ends before x0            MBIST_STATUS2.COMPLETE is set.
+Session ends                        STATUS.PASS is set under the rule of Slice results and only if no compare of the session failed.
+Logic signature mismatch            As in Slice results. With CFG_DIAG.ENABLE set the diagnostic session is scheduled for the first slice with a logic mismatch, and a slice that failed only its memory test is not rerun.
+==================================  ==========================================================
+
+CFG_MBIST.STOP_ON_FAIL and CFG_SESSION.STOP_ON_FAIL act independently. The
+diagnostic session runs no memory test and keeps STATUS.MBIST_FAIL and
+MBIST_STATUS0 to MBIST_STATUS2 of the failing session.
+
+Memory test ends and resets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+ABORT, QACTIVE with WAKE_ABORT set and the session watchdog end the memory test
+at the x0 that the abort table gives, a + 2 at the latest. No operation is
+issued from the pulse of x0 on, dom_mb_sel is cleared no later than x0, and
+isolation is released at x0 + 11 as before, no later than 13 cycles after the
+ABORT write (limit 24). A session that ends at a slice boundary, through an OTP
+error or either STOP_ON_FAIL, ends its memory test there. MBIST_STATUS2 then
+shows the last operation issued and COMPLETE stays clear. A session that ends before its first slice load runs no
+memory test.
+
+A system reset stops the memory test at once. The bus outputs are 0 no later
+than edge e1 + 2, like the other outputs in Resets, so the free-running dom_clk
+pulses from e1 + 3 find every memory deselected. A clock edge of a memory before
+e1 + 3 may still take an operation set before the reset. STATUS.MBIST_FAIL,
+MBIST_STATUS0 to MBIST_STATUS2 and the configuration registers take their reset
+values, so the memory test is off after a system reset. A reset of the tester or
+the JTAG domain alone does not affect an LBIST session, and its memory test runs
+on.
+
+Memory BIST integration rules
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Memory m and its collar are clocked by dom_clk[GROUP] alone.
+* At a clock edge that samples its select bit set, the memory performs the bus
+  operation and ignores its functional port. With the bit clear it takes its
+  functional port, which carries scan data in LBIST. The memory test does not
+  depend on what the memory holds before an item, because every accepted
+  program writes each cell before reading it and the address-line test writes
+  before it reads.
+* dom_mb_rdata carries the read data of the memory whose select bit is set in
+  bits 0 to WIDTH-1. The data of a read sampled at clock edge k must be at the
+  port at clock edge k + LATENCY, whatever the bus carries at edges k + 1 to
+  k + LATENCY, capture pulses included. A read path that advances only at read
+  operations, or that needs more than two edges, is not supported.
+* While dom_mem_bypass is set, no memory output and no part of the collar's
+  test-bus logic reaches a scan cell, dom_so or an observation point, and no
+  control point acts on the test bus, the select or the read data. Memory BIST
+  then changes no signature, and the test points and capture trains change no
+  memory test result.
+* The bus outputs are launched on the clock edge of the selected memory, the
+  falling clk_sys edge for the shift pulses of a falling-phase group and the
+  rising edge otherwise, and dom_mb_rdata is sampled on the same kind of edge.
+  The domain's paths from the bus ports to the memory inputs, and from the
+  memory clock to dom_mb_rdata, must meet one clk_sys period to the memory's
+  next clock edge. The block's constraints time the bus outputs and
+  dom_mb_rdata against the rising and the falling clock at every dom_clk port,
+  because a register field chooses the group, and leave the domain 30 % of the
+  period, 4.7 ns at 64 MHz, as they do for the other ports.

@@ -46,7 +46,8 @@ reference model   make test-model             CRC vectors, PRPG and MISR propert
                                               table row's bits and a masked one not, planted
                                               bad records in the new words, the random_tp
                                               family.
-ATE model         make test-ate-model         Decompressor against a bit-serial LFSR, seed solver
+ATE model         make test-ate-model         ATE scan-in of the shared PRPG against a
+                                              bit-serial LFSR, seed solver
                                               against the GF(2) rank, compactor modes, framing
                                               edge by edge, mask words against X on ate_so, the
                                               encoding figure. An ATE start with PHASE set is
@@ -140,7 +141,10 @@ wtn_misr          make test-unit-misr         wtn_misr and wtn_prpg against an i
                                               settle only after the falling edge
                                               (phase_0, phase_5, phase_a, phase_f). PHASE
                                               changed between slices (phase_switch) and a
-                                              reset mid-slice (phase_reset).
+                                              reset mid-slice (phase_reset). The shared
+                                              generator's mux enables, session kind, reset
+                                              and both sides' controls at random against its
+                                              rule (shared_gen).
 handshake         make test-unit-sync         Traffic, source reset at every offset, source held
                                               in asynchronous reset with no clock, destination
                                               resets with words in flight, pulse events in the
@@ -149,10 +153,16 @@ handshake         make test-unit-sync         Traffic, source reset at every off
                                               parked (pulse_reset_parked), random resets of
                                               either side with events in flight
                                               (pulse_reset_traffic).
-wtn_ate           make test-unit-ate          Framer, decompressor and compactor against an
+wtn_ate           make test-unit-ate          Framer, PRPG controls and compactor against an
                                               independent model of the framing equations: start
                                               code, shift pulse edges, mask modes, capture
                                               handshake, overrun, stopped and reset tester clock.
+                                              At every tester edge ate_clear is high on the
+                                              mask-load edges only, ate_step on the warm-up and
+                                              shift edges only, and ate_inject carries ate_si[k]
+                                              at stage 8k on step edges and is 0 otherwise. No
+                                              clear or step is issued while the framer holds
+                                              after an overrun.
 wtn_diag          make test-unit-diag         Scheduling, first failing interval, buffer rows and
                                               freeze, NO_FAIL, INVALID, reads at every row and
                                               out of range, reset with a rerun pending, with
@@ -186,210 +196,210 @@ gate level        make gl (outside CI)        The synthesized netlist in Icarus 
 Top-level tests
 ---------------
 
-===============  ==============================================================
-Test             Checks
-===============  ==============================================================
-run_slice        RUN_SLICE of slice 7 at 256 x 150: PASS, port count, CYCLES,
-                 PREDICT and the model's PREDICT equal, MISR equal to the model.
-slice_defects    A stuck-at and a slow-to-rise defect forced into the core
-                 under test: FAIL, fault_det within 8 cycles of the last unload.
-x_bound          The same session with different X-source seeds gives one
-                 signature.
-keyon            KEYON of 32 slices at 256 x 150 against the model's goldens,
-                 session length at the ports.
-same_slice       One slice index alone, last in KEYON, after another slice and
-                 after an aborted slice gives one signature.
-abort_phases     ABORT at offsets through fetch, quiesce, enter, shift, capture,
-                 slice end and exit, with the timeline checked edge by edge.
-abort_capture    ABORT at every cycle of a together and a staggered capture
-                 window, including between launch and capture.
-abort_early      ABORT in fetch, in quiesce and around the accept.
-qch_deny_retry   Denials followed by an accept.
-qch_deny_all     Denial until the retries run out, ERR = DENIED, FAULT.INF.
-qch_timeouts     Entry and exit timeouts.
-qch_wake         QACTIVE with and without WAKE_ABORT, and QACTIVE rising with
-                 the accept.
-otp_retry        An OTP error on a prefetched seed recovered by retry with no
-                 change in timing.
-otp_fatal        An unrecoverable record mid-session and before the quiesce.
-otp_pready       A held PREADY: ERR at once, OTP_OPEN, RUN refused, later
-                 transfers intact.
-chain_len        CHAIN_LEN 1 and 150 with all chains but one masked, against the
-                 model.
-pats_slices      PATS 16 and 1024, SLICES 1 and 32, timing only.
-cfg_refused      Invalid configurations refused with PSLVERR and ERR = CFG.
-reset_session    System reset in mid-session, outputs during and after it, an
-                 APB access in the first cycle after it.
-reset_short      A system reset of one and of two clk_sys cycles while idle:
-                 isolation and hold set by edge e1 + 2, test mode and bypass one
-                 edge after them, the release edges r + 10, r + 11 and
-                 r + 11 + RESET_HOLD, no APB completion before r + 2, PHASE
-                 LOCKOUT and a RUN refused in the lockout.
-reset_handshake  System reset in mid-handshake with the device reset together.
-regs_reset       Reset value of every register.
-regs_access      Access types and every PSLVERR case, configuration writes
-                 during a session.
-regs_w1c         W1C against a hardware set in the same cycle.
-diag_defects     The stuck-at and the slow-to-rise defect in slice 7 with
-                 CFG_DIAG.ENABLE, each in its own pair of sessions. The failing
-                 session ends at PREDICT, then the diagnostic session runs with
-                 its own PREDICT and DIAG_SESSION. DIAG, IRQ_STATUS.DIAG at edge
-                 E and all 150 buffer rows equal the model's, which simulates
-                 the same defect with kyupy.
-diag_keyon       KEYON of 32 slices at 256 x 150 in which slice 13 fails from
-                 interval 5, within its limit, then its diagnostic session.
-diag_no_fail     The defect removed between the sessions: DIAG.NO_FAIL and a
-                 buffer that reads 0.
-diag_long        A failure first seen at pattern 335 of 1,024, and CHAIN_LEN 1
-                 with 16 patterns.
-diag_otp         A bad interval record CRC and a held PREADY on an interval
-                 record in mid-session: ERR = OTP, DIAG.INVALID, the exit at the
-                 end of that interval's unload window, OTP_OPEN afterwards.
-diag_control     Commands and configuration writes refused while the rerun is
-                 scheduled and while it runs, ABORT in the diagnostic session,
-                 and a system reset with DIAG_PENDING set followed by a
-                 DIAG_DATA read in the first cycle after it.
-diag_buffer      DIAG_DATA refused while a session runs, every row against the
-                 model with one wait state, rows 150 and 255, reads after CLEAR.
-watchdog         The sequencer's shift counter held by a testbench force in
-                 window 0: the watchdog exit starts at PREDICT + 3, ERR =
-                 WATCHDOG, FAULT.INF, then the abort-path exit edge by edge.
-capture_trains   One RUN_SLICE of 16 patterns at C = 150 for each capture
-                 case: every group mask from 0 to 14 with the groups pulsing
-                 together and staggered, and every group with trains of 1
-                 to 4 pulses. The MISR equals the model's signature, PASS,
-                 CYCLES, PREDICT and the model's PREDICT equal, the timeline
-                 edge by edge, and P capture windows with P x n_g pulses on
-                 each unmasked group and none on a masked one.
-capture_refused  GROUP_MASK 0xF, PULSES 0, 5, 9 and 15 (also on a masked
-                 group), PATS 24 and a KEYON slice below the prefetch budget,
-                 each refused by the model: PSLVERR, ERR = CFG, IRQ_STATUS.ERR,
-                 PREDICT and CYCLES 0, no quiesce request and no OTP read.
-                 Then one capture case runs against the model. The refused_los
-                 cases add LAUNCH with STAGGER.
-los_run_slice    RUN_SLICE of slice 7 at 256 x 150 with LAUNCH = 1: 39,354
-                 cycles at the ports, CYCLES, PREDICT and the model's PREDICT
-                 equal, MISR equal to the model, 256 LOS windows checked.
-los_keyon        LOS KEYON of 32 slices at 256 x 150 against the model's
-                 goldens, 1,258,336 cycles at the ports.
-los_chain_len    LOS at CHAIN_LEN 1 and 150 with PATS 16 and 1024, all chains
-                 but one masked, two X-source seeds each, against the model.
-los_masks        LOS RUN_SLICE of 16 patterns at C = 150 for every GROUP_MASK
-                 from 0 to 14 with PULSES that differ per group: MISR equal to
-                 the model, one capture pulse per window on each unmasked
-                 group and none on a masked one.
-los_switch       A LOS session, a LOC session on the same records and the LOS
-                 session again, each against the model.
-los_abort        ABORT with x0 at every edge from a-2 to a+6 of five LOS
-                 windows at C = 8 and C = 1: the timeline edge by edge, CYCLES
-                 equal to the rewritten PREDICT, domain reset and isolation
-                 release within 24 cycles, dom_se low for the two edges before
-                 the domain reset, no capture after x0 = a and the capture
-                 completed at x0 = a+1.
-los_qactive      QACTIVE from the domain with WAKE_ABORT set, first sampled
-                 so that x0 falls at every edge from a-2 to a+6 of LOS windows
-                 5 and 15 of a 16-pattern slice at C = 1: every port edge by
-                 edge, CYCLES, PREDICT and the port count, domain reset and
-                 isolation release within 24 cycles of a, dom_se low for the
-                 two edges before the domain reset, STATUS.ABORTED without
-                 PASS or WAKE_SEEN, FAIL and FAULT.DET only for a compared
-                 slice, then los_mask_0 against the model.
-los_watchdog     The shift counter held by a testbench force in window 0, so
-                 that the watchdog's x0 falls at every edge from a-2 to a+6 of
-                 windows 5 and 15 at C = 8: the same abort-path checks on the
-                 delayed timeline, ERR = WATCHDOG, FAULT.INF, fault_inf rising
-                 between PREDICT and E, IRQ_STATUS.DONE and ERR, then
-                 los_mask_0 against the model.
-los_sys_reset_1  A system reset of 1, 2 or 20 cycles whose first sampled edge
-los_sys_reset_2  e1 falls at every edge from a-2 to a+6 of windows 5 and 15 at
-los_sys_reset_20 C = 1: the undisturbed slice up to e1 - 2, qreq_n high and
-                 isolation, hold, test mode and bypass set from e1 - 1, dom_se,
-                 dom_rst_n, dom_tp_en, the fault lines and irq low from e1 + 2,
-                 every dom_clk free-running from e1 + 3, the release edges, the
-                 registers at their reset values, then los_mask_0 against the
-                 model.
-los_diag         A stuck-at and a slow-to-rise testbench defect in a LOS slice
-                 with diagnosis: fault_det within 8 cycles of the last unload,
-                 DIAG and the capture buffer equal to the model.
-los_refused      LAUNCH with STAGGER refused at RUN and RUN_SLICE with ERR =
-                 CFG, PULSES and GROUP_MASK still checked, the prefetch and
-                 interval budgets with W = 3, and ATE starts with LAUNCH = 1
-                 refused with REFUSED, K_SMALL only below K_MIN and K_MIN the
-                 LOC value, then taken with LAUNCH cleared.
-phase_slice      The RUN_SLICE of slice 7 at 256 x 150 with PHASE 0x0, 0x5,
-                 0xA, 0x3 and 0xF: 40,122 cycles each, one signature for all,
-                 equal to the model, every shift edge of the right kind. It
-                 prints the largest number of domain flops clocked on one
-                 clk_sys edge in shift for PHASE 0 and 0x5, from the model's
-                 flops per group, and checks that 0x5 gives the larger half.
-phase_keyon_5,   The KEYON of keyon_32 (32 slices at 256 x 150) with PHASE
-phase_keyon_a,   0x5, 0xA, 0x3 and 0xF: 1,282,912 cycles and every slice
-phase_keyon_3,   equal to the model's golden.
+=================  ==============================================================
+Test               Checks
+=================  ==============================================================
+run_slice          RUN_SLICE of slice 7 at 256 x 150: PASS, port count, CYCLES,
+                   PREDICT and the model's PREDICT equal, MISR equal to the model.
+slice_defects      A stuck-at and a slow-to-rise defect forced into the core
+                   under test: FAIL, fault_det within 8 cycles of the last unload.
+x_bound            The same session with different X-source seeds gives one
+                   signature.
+keyon              KEYON of 32 slices at 256 x 150 against the model's goldens,
+                   session length at the ports.
+same_slice         One slice index alone, last in KEYON, after another slice and
+                   after an aborted slice gives one signature.
+abort_phases       ABORT at offsets through fetch, quiesce, enter, shift, capture,
+                   slice end and exit, with the timeline checked edge by edge.
+abort_capture      ABORT at every cycle of a together and a staggered capture
+                   window, including between launch and capture.
+abort_early        ABORT in fetch, in quiesce and around the accept.
+qch_deny_retry     Denials followed by an accept.
+qch_deny_all       Denial until the retries run out, ERR = DENIED, FAULT.INF.
+qch_timeouts       Entry and exit timeouts.
+qch_wake           QACTIVE with and without WAKE_ABORT, and QACTIVE rising with
+                   the accept.
+otp_retry          An OTP error on a prefetched seed recovered by retry with no
+                   change in timing.
+otp_fatal          An unrecoverable record mid-session and before the quiesce.
+otp_pready         A held PREADY: ERR at once, OTP_OPEN, RUN refused, later
+                   transfers intact.
+chain_len          CHAIN_LEN 1 and 150 with all chains but one masked, against the
+                   model.
+pats_slices        PATS 16 and 1024, SLICES 1 and 32, timing only.
+cfg_refused        Invalid configurations refused with PSLVERR and ERR = CFG.
+reset_session      System reset in mid-session, outputs during and after it, an
+                   APB access in the first cycle after it.
+reset_short        A system reset of one and of two clk_sys cycles while idle:
+                   isolation and hold set by edge e1 + 2, test mode and bypass one
+                   edge after them, the release edges r + 10, r + 11 and
+                   r + 11 + RESET_HOLD, no APB completion before r + 2, PHASE
+                   LOCKOUT and a RUN refused in the lockout.
+reset_handshake    System reset in mid-handshake with the device reset together.
+regs_reset         Reset value of every register.
+regs_access        Access types and every PSLVERR case, configuration writes
+                   during a session.
+regs_w1c           W1C against a hardware set in the same cycle.
+diag_defects       The stuck-at and the slow-to-rise defect in slice 7 with
+                   CFG_DIAG.ENABLE, each in its own pair of sessions. The failing
+                   session ends at PREDICT, then the diagnostic session runs with
+                   its own PREDICT and DIAG_SESSION. DIAG, IRQ_STATUS.DIAG at edge
+                   E and all 150 buffer rows equal the model's, which simulates
+                   the same defect with kyupy.
+diag_keyon         KEYON of 32 slices at 256 x 150 in which slice 13 fails from
+                   interval 5, within its limit, then its diagnostic session.
+diag_no_fail       The defect removed between the sessions: DIAG.NO_FAIL and a
+                   buffer that reads 0.
+diag_long          A failure first seen at pattern 335 of 1,024, and CHAIN_LEN 1
+                   with 16 patterns.
+diag_otp           A bad interval record CRC and a held PREADY on an interval
+                   record in mid-session: ERR = OTP, DIAG.INVALID, the exit at the
+                   end of that interval's unload window, OTP_OPEN afterwards.
+diag_control       Commands and configuration writes refused while the rerun is
+                   scheduled and while it runs, ABORT in the diagnostic session,
+                   and a system reset with DIAG_PENDING set followed by a
+                   DIAG_DATA read in the first cycle after it.
+diag_buffer        DIAG_DATA refused while a session runs, every row against the
+                   model with one wait state, rows 150 and 255, reads after CLEAR.
+watchdog           The sequencer's shift counter held by a testbench force in
+                   window 0: the watchdog exit starts at PREDICT + 3, ERR =
+                   WATCHDOG, FAULT.INF, then the abort-path exit edge by edge.
+capture_trains     One RUN_SLICE of 16 patterns at C = 150 for each capture
+                   case: every group mask from 0 to 14 with the groups pulsing
+                   together and staggered, and every group with trains of 1
+                   to 4 pulses. The MISR equals the model's signature, PASS,
+                   CYCLES, PREDICT and the model's PREDICT equal, the timeline
+                   edge by edge, and P capture windows with P x n_g pulses on
+                   each unmasked group and none on a masked one.
+capture_refused    GROUP_MASK 0xF, PULSES 0, 5, 9 and 15 (also on a masked
+                   group), PATS 24 and a KEYON slice below the prefetch budget,
+                   each refused by the model: PSLVERR, ERR = CFG, IRQ_STATUS.ERR,
+                   PREDICT and CYCLES 0, no quiesce request and no OTP read.
+                   Then one capture case runs against the model. The refused_los
+                   cases add LAUNCH with STAGGER.
+los_run_slice      RUN_SLICE of slice 7 at 256 x 150 with LAUNCH = 1: 39,354
+                   cycles at the ports, CYCLES, PREDICT and the model's PREDICT
+                   equal, MISR equal to the model, 256 LOS windows checked.
+los_keyon          LOS KEYON of 32 slices at 256 x 150 against the model's
+                   goldens, 1,258,336 cycles at the ports.
+los_chain_len      LOS at CHAIN_LEN 1 and 150 with PATS 16 and 1024, all chains
+                   but one masked, two X-source seeds each, against the model.
+los_masks          LOS RUN_SLICE of 16 patterns at C = 150 for every GROUP_MASK
+                   from 0 to 14 with PULSES that differ per group: MISR equal to
+                   the model, one capture pulse per window on each unmasked
+                   group and none on a masked one.
+los_switch         A LOS session, a LOC session on the same records and the LOS
+                   session again, each against the model.
+los_abort          ABORT with x0 at every edge from a-2 to a+6 of five LOS
+                   windows at C = 8 and C = 1: the timeline edge by edge, CYCLES
+                   equal to the rewritten PREDICT, domain reset and isolation
+                   release within 24 cycles, dom_se low for the two edges before
+                   the domain reset, no capture after x0 = a and the capture
+                   completed at x0 = a+1.
+los_qactive        QACTIVE from the domain with WAKE_ABORT set, first sampled
+                   so that x0 falls at every edge from a-2 to a+6 of LOS windows
+                   5 and 15 of a 16-pattern slice at C = 1: every port edge by
+                   edge, CYCLES, PREDICT and the port count, domain reset and
+                   isolation release within 24 cycles of a, dom_se low for the
+                   two edges before the domain reset, STATUS.ABORTED without
+                   PASS or WAKE_SEEN, FAIL and FAULT.DET only for a compared
+                   slice, then los_mask_0 against the model.
+los_watchdog       The shift counter held by a testbench force in window 0, so
+                   that the watchdog's x0 falls at every edge from a-2 to a+6 of
+                   windows 5 and 15 at C = 8: the same abort-path checks on the
+                   delayed timeline, ERR = WATCHDOG, FAULT.INF, fault_inf rising
+                   between PREDICT and E, IRQ_STATUS.DONE and ERR, then
+                   los_mask_0 against the model.
+los_sys_reset_1    A system reset of 1, 2 or 20 cycles whose first sampled edge
+los_sys_reset_2    e1 falls at every edge from a-2 to a+6 of windows 5 and 15 at
+los_sys_reset_20   C = 1: the undisturbed slice up to e1 - 2, qreq_n high and
+                   isolation, hold, test mode and bypass set from e1 - 1, dom_se,
+                   dom_rst_n, dom_tp_en, the fault lines and irq low from e1 + 2,
+                   every dom_clk free-running from e1 + 3, the release edges, the
+                   registers at their reset values, then los_mask_0 against the
+                   model.
+los_diag           A stuck-at and a slow-to-rise testbench defect in a LOS slice
+                   with diagnosis: fault_det within 8 cycles of the last unload,
+                   DIAG and the capture buffer equal to the model.
+los_refused        LAUNCH with STAGGER refused at RUN and RUN_SLICE with ERR =
+                   CFG, PULSES and GROUP_MASK still checked, the prefetch and
+                   interval budgets with W = 3, and ATE starts with LAUNCH = 1
+                   refused with REFUSED, K_SMALL only below K_MIN and K_MIN the
+                   LOC value, then taken with LAUNCH cleared.
+phase_slice        The RUN_SLICE of slice 7 at 256 x 150 with PHASE 0x0, 0x5,
+                   0xA, 0x3 and 0xF: 40,122 cycles each, one signature for all,
+                   equal to the model, every shift edge of the right kind. It
+                   prints the largest number of domain flops clocked on one
+                   clk_sys edge in shift for PHASE 0 and 0x5, from the model's
+                   flops per group, and checks that 0x5 gives the larger half.
+phase_keyon_5,     The KEYON of keyon_32 (32 slices at 256 x 150) with PHASE
+phase_keyon_a,     0x5, 0xA, 0x3 and 0xF: 1,282,912 cycles and every slice
+phase_keyon_3,     equal to the model's golden.
 phase_keyon_f
-phase_cases      STAGGER with PHASE 0x5, GROUP_MASK with 0xA, CHAIN_LEN 1 with
-                 0xF and a 4-slice KEYON with 0x3, each against the model with
-                 the shift edges checked.
-phase_abort      ABORT with x0 at every edge from three before the first shift
-                 of a window to three after the first shift of the next, in a
-                 2-slice KEYON of PHASE 0x5 at C = 8 and in a RUN_SLICE of 0xF
-                 at C = 1: the timeline,
-                 CYCLES equal to the rewritten PREDICT, domain reset and
-                 isolation release within 24 cycles, dom_se low for the two
-                 edges before the domain reset, no falling-phase pulse after
-                 x0.
-phase_reset,     A system reset of 2 and 5 cycles (phase_reset) and of one
-phase_reset_1    cycle (phase_reset_1) at every edge of the same spans: no
-                 falling-phase pulse after e1 + 2, every dom_clk on the rising
-                 edge from e1 + 3, test mode and isolation cleared at r + 10
-                 and r + 11, dom_rst_n at r + 27, CFG_SHIFT back to 0, then
-                 the case runs against the model.
-phase_diag       One stuck-at defect at PHASE 0 and 0xA: the same DIAG and the
-                 same capture buffer, DIAG equal to the model's; a slow-to-rise
-                 defect on a rising-phase group at 0xA, against the model.
-phase_refused    LAUNCH with every nonzero PHASE tried refused at RUN with
-                 ERR = CFG, and the refused_phase cases; ATE starts refused
-                 with COMP_STATUS.REFUSED at PHASE set, K_SMALL from K alone
-                 and K_MIN unchanged; then an ATE session at PHASE 0 against
-                 the model.
-tp_keyon,        The KEYON of tp_keyon_32 (32 slices at 256 x 150, each with a
-tp_keyon_los,    control-point set of its own and an observation mask of two
-tp_keyon_5       points) in LOC, in LOS (tp_los_keyon_32) and at PHASE 0x5:
-                 1,282,912 and 1,258,336 cycles, CYCLES = PREDICT, FAIL_MAP 0
-                 against goldens equal to the model's signatures, the last
-                 MISR the model's, dom_tp_en at every edge from each record.
-tp_release       The release 1.0 images of run_slice_7 and keyon_4_short_chain
-                 with CFG_TP set and cleared again, ATE_TP set and every
-                 observation point random: the model's signatures, words 0 to
-                 10 of each record set read once, 11 to 15 never, dom_tp_en 0.
-tp_obs           tp_obs against the model with masked points random, held or
-                 inverted. Five unmasked points inverted alone and one random
-                 make the slice fail. With group 2 masked, group 2's points at
-                 random leave the signature the model's.
-tp_abort         ABORT in FETCH and QUIESCE (dom_tp_en 0) and at 43 edges of
-                 ENTER, SHIFT, CAPTURE, SLICE_END and EXIT of a 2-slice KEYON
-                 with TP_ENABLE set: the timeline and dom_tp_en edge by edge.
-tp_reset         System resets of 1, 2 and 5 cycles at 12 edges from edge 3 to
-                 x0 + 2: dom_tp_en 0 from e1 + 2, CFG_TP and ATE_TP back to 0.
-tp_ate           tp_ate against the model's ate_so with dom_tp_en = ATE_TP from
-                 edge 3 to x0, CFG_TP and ATE_TP refused while busy, ABORT in
-                 ATE. ate_basic with TP_ENABLE clear gives dom_tp_en 0, and
-                 the tp_ate stream with TP_ENABLE clear mismatches.
-tp_budget        KEYON slices of 718 accepted and 717 refused with TP_ENABLE
-                 set, 717 accepted with it clear, 610 accepted clear and
-                 refused set, 609 refused clear. Three slices of 718 with
-                 every prefetched word held 15 cycles and each record read
-                 three times match the model.
-tp_otp           PSLVERR and CRC errors on words 7 to 10 and 12 retried, with
-                 the model's signatures and words 13 to 15 never read. obs_mask
-                 bad on every attempt stops at slice 2 with ERR = OTP and
-                 FAULT.INF, and a bad final record ends the fetch without a
-                 request.
-tp_diag          A stuck-at defect in slice 7 with test points: DIAG, buffer
-                 and DIAG_OBS the model's, DIAG_OBS refused while BUSY, one
-                 wait state, any DIAG_ROW, through SIB2, 0 before and after
-                 CLEAR. diag_stuck with TP_ENABLE clear and points random:
-                 VALID with DIAG_OBS 0.
-===============  ==============================================================
+phase_cases        STAGGER with PHASE 0x5, GROUP_MASK with 0xA, CHAIN_LEN 1 with
+                   0xF and a 4-slice KEYON with 0x3, each against the model with
+                   the shift edges checked.
+phase_abort        ABORT with x0 at every edge from three before the first shift
+                   of a window to three after the first shift of the next, in a
+                   2-slice KEYON of PHASE 0x5 at C = 8 and in a RUN_SLICE of 0xF
+                   at C = 1: the timeline,
+                   CYCLES equal to the rewritten PREDICT, domain reset and
+                   isolation release within 24 cycles, dom_se low for the two
+                   edges before the domain reset, no falling-phase pulse after
+                   x0.
+phase_reset,       A system reset of 2 and 5 cycles (phase_reset) and of one
+phase_reset_1      cycle (phase_reset_1) at every edge of the same spans: no
+                   falling-phase pulse after e1 + 2, every dom_clk on the rising
+                   edge from e1 + 3, test mode and isolation cleared at r + 10
+                   and r + 11, dom_rst_n at r + 27, CFG_SHIFT back to 0, then
+                   the case runs against the model.
+phase_diag         One stuck-at defect at PHASE 0 and 0xA: the same DIAG and the
+                   same capture buffer, DIAG equal to the model's; a slow-to-rise
+                   defect on a rising-phase group at 0xA, against the model.
+phase_refused      LAUNCH with every nonzero PHASE tried refused at RUN with
+                   ERR = CFG, and the refused_phase cases; ATE starts refused
+                   with COMP_STATUS.REFUSED at PHASE set, K_SMALL from K alone
+                   and K_MIN unchanged; then an ATE session at PHASE 0 against
+                   the model.
+tp_keyon,          The KEYON of tp_keyon_32 (32 slices at 256 x 150, each with a
+tp_keyon_los,      control-point set of its own and an observation mask of two
+tp_keyon_5         points) in LOC, in LOS (tp_los_keyon_32) and at PHASE 0x5:
+                   1,282,912 and 1,258,336 cycles, CYCLES = PREDICT, FAIL_MAP 0
+                   against goldens equal to the model's signatures, the last
+                   MISR the model's, dom_tp_en at every edge from each record.
+tp_release         The release 1.0 images of run_slice_7 and keyon_4_short_chain
+                   with CFG_TP set and cleared again, ATE_TP set and every
+                   observation point random: the model's signatures, words 0 to
+                   10 of each record set read once, 11 to 15 never, dom_tp_en 0.
+tp_obs             tp_obs against the model with masked points random, held or
+                   inverted. Five unmasked points inverted alone and one random
+                   make the slice fail. With group 2 masked, group 2's points at
+                   random leave the signature the model's.
+tp_abort           ABORT in FETCH and QUIESCE (dom_tp_en 0) and at 43 edges of
+                   ENTER, SHIFT, CAPTURE, SLICE_END and EXIT of a 2-slice KEYON
+                   with TP_ENABLE set: the timeline and dom_tp_en edge by edge.
+tp_reset           System resets of 1, 2 and 5 cycles at 12 edges from edge 3 to
+                   x0 + 2: dom_tp_en 0 from e1 + 2, CFG_TP and ATE_TP back to 0.
+tp_ate             tp_ate against the model's ate_so with dom_tp_en = ATE_TP from
+                   edge 3 to x0, CFG_TP and ATE_TP refused while busy, ABORT in
+                   ATE. ate_basic with TP_ENABLE clear gives dom_tp_en 0, and
+                   the tp_ate stream with TP_ENABLE clear mismatches.
+tp_budget          KEYON slices of 718 accepted and 717 refused with TP_ENABLE
+                   set, 717 accepted with it clear, 610 accepted clear and
+                   refused set, 609 refused clear. Three slices of 718 with
+                   every prefetched word held 15 cycles and each record read
+                   three times match the model.
+tp_otp             PSLVERR and CRC errors on words 7 to 10 and 12 retried, with
+                   the model's signatures and words 13 to 15 never read. obs_mask
+                   bad on every attempt stops at slice 2 with ERR = OTP and
+                   FAULT.INF, and a bad final record ends the fetch without a
+                   request.
+tp_diag            A stuck-at defect in slice 7 with test points: DIAG, buffer
+                   and DIAG_OBS the model's, DIAG_OBS refused while BUSY, one
+                   wait state, any DIAG_ROW, through SIB2, 0 before and after
+                   CLEAR. diag_stuck with TP_ENABLE clear and points random:
+                   VALID with DIAG_OBS 0.
+=================  ==============================================================
 
 In a session with LAUNCH = 1 the port monitor checks every LOS window: dom_se
 high at the launch edge and low at the capture edge, one pulse on every
@@ -546,6 +556,33 @@ ate_sys_reset_20      rst_sys_n low for 20 clk_sys cycles in an ATE session of
 ate_sys_reset_2       The sweep of ate_sys_reset_20 with rst_sys_n low for two
                       cycles, whose edges are counted on past its end.
 ate_sys_reset_1       The same sweep with rst_sys_n low for one cycle.
+ate_end_slice_host    ATE sessions of C = 4, WARMUP = 2 and 6 patterns ended by
+                      ABORT, STOP and QACTIVE with WAKE_ABORT, each in a phase
+                      drawn from the seed (start-code wait, mask load, warm-up,
+                      shift or capture window) with clk_tst at 32 MHz or
+                      parked 24 cycles before the cause, also drawn, and one
+                      ended by ABORT with clk_tst parked in a shift. Each end
+                      has the checks of ate_end_abort. After each, RUN_SLICE 7
+                      of run_slice_7 matches the model's signature and
+                      PREDICT, with CYCLES equal to PREDICT and PASS.
+ate_end_slice_reset   The same for a tester reset and a JTAG reset, and a
+                      system reset of 1, 2 or 20 cycles in one of the eight
+                      phases of ate_sys_reset_20, both drawn from the seed,
+                      with the checks, the RUN_SLICE and the ATE session of
+                      that test.
+keyon_ate_slice       A KEYON of keyon_2_pats_16 (two slices of 16 x 150)
+                      with FAIL_MAP 0, PASS, PREDICT and the last signature
+                      equal to the model, then an ATE session of ate_basic
+                      whose ate_so equals the model on every care bit, then
+                      RUN_SLICE 7 of run_slice_7 against the model.
+ate_parked_slice      clk_tst parked in a shift of period 1 or 2, at a shift
+                      drawn from the seed, of a session of C = 24, and left
+                      parked. The session still runs 300 to 399 cycles later,
+                      because no switch or capture is pending for the ATE
+                      watchdog, and an ABORT then ends it with the checks of
+                      ate_end_abort and no ERR. RUN_SLICE 7 of run_slice_7
+                      with clk_tst still parked, and again 0 to 15 cycles
+                      after clk_tst restarts, matches the model both times.
 net_sibs              IJTAG_ACCESS with each SIB opened and closed alone, in
                       pairs and all four: a marker shifted behind every scan
                       gives 4 bits plus 46 for each SIB open at the start of
@@ -827,9 +864,20 @@ Toggle coverage is not collected.
 ATE encoding
 ------------
 
+ATE decompression runs on the LBIST generator. The PRPG's LFSR and its scan-in
+register are cleared on each mask-load edge of a pattern. Counting the warm-up
+and shift cycles from t = 0 with S(0) = 0, the edge of cycle t sets S(t + 1) to
+step(S(t)) with ate_si[k] of that cycle XORed into stage 8k, and loads the
+scan-in register through the PRPG phase shifter from S(t), the state before the
+step. Shift j therefore puts PS_i(S(WARMUP + j)) into chain i, where PS_i is the
+XOR of the three stages of row i of the PRPG phase-shifter table. The ate_si
+bits of the last shift cycle reach no chain of the pattern. With no ate_si after
+the warm-up the shifts load the LBIST scan-in stream of seed S(WARMUP), and the
+model checks this against its LBIST stream.
+
 The seed solver of the reference model encodes a test cube when the care bits
 form a consistent linear system over the 8 x (WARMUP + C) ate_si bits of its
-pattern, and every solution is checked by simulating the decompressor forward.
+pattern, and every solution is checked by simulating the generator forward.
 The cubes have a care count drawn uniformly from 1 to 360 (1.5% of the 24,000
 cells), on distinct uniformly drawn cells with random values. The requirement's
 target is that at least 98% of them encode.
@@ -837,14 +885,18 @@ target is that at least 98% of them encode.
 =====  ======  ======  =======  ============  ===================
 C      WARMUP  Cubes   Encoded  Target        Measured by
 =====  ======  ======  =======  ============  ===================
-150    7       1,000   100.0%   at least 98%  make test-ate-model
-150    4       1,000   95.5%    none          make test-ate-model
+150    8       1,000   100.0%   at least 98%  make test-ate-model
+150    7       1,000   100.0%   none          make test-ate-model
+150    4       1,000   87.1%    none          make test-ate-model
 =====  ======  ======  =======  ============  ===================
 
-The figure at WARMUP = 7 is the one that counts, because from that warm-up on
-the first shift can take any decompressor state. At WARMUP = 4 a chain whose
-three decompressor stages are all still empty at the first shift cannot take
-a 1 there, and such cubes fail.
+The figure at WARMUP = 8 is the one that counts. A bit injected at stage 8k
+moves up one stage a cycle, so from the eighth cycle on every stage depends on
+the channel bits, and the first shift, which sees S(WARMUP), can take any
+generator state. Below that some states cannot be reached at the first shifts.
+At WARMUP = 7 they did not hurt this set of cubes. At WARMUP = 4 stages 8k + 4
+to 8k + 7 are still 0 at the first shift, so a chain whose three stages all lie
+there cannot take a 1 at shift 0, and cubes that need one fail.
 
 The model cases ate_basic, ate_stagger, ate_short and ate_observe are written by
 dv/model/gen_ate_case.py from encoded cubes. With C = 8 the chain tails start
@@ -990,6 +1042,30 @@ wtn_fv_mask            Two wtn_misr copies behind one        Mask loads, unload 
                        excludes, have equal compactor        scan-out words changes only at a
                        output, capture-buffer feed,          rising edge, PHASE free.
                        signature and compare results.
+wtn_fv_prpg prove      A clk_sys edge changes the state or   wtn_prpg alone. A step is one      proved
+                       the scan-in register only under rst,  edge that reaches the generator,
+                       or under load or shift with           whose kind is free, with sys_open
+                       ate_session and tst_open low          set at a clk_sys edge and
+                       (a_sys_edge_lbist_only), and a        tst_open at a clk_tst edge. Both
+                       clk_tst edge only under ate_clear or  sides' controls, both enables,
+                       ate_step with ate_session high and    ate_session and the initial
+                       sys_open low (a_tst_edge_ate_only).   state free.
+                       Every clk_sys edge makes the move of
+                       a reference that reads the LBIST
+                       controls alone, so a stale tester
+                       step never moves the generator
+                       (a_stale_ate_held), and every
+                       clk_tst edge that of a reference
+                       that reads the tester controls alone
+                       (a_stale_lbist_held). Without the
+                       LBIST or the tester move enabled
+                       nothing changes
+                       (a_no_move_unopened).
+wtn_fv_prpg cover      Cover: a reset, load, shift, clear    As above, 4 steps.                 reached
+                       and step that each change the
+                       generator, a stale step held, a
+                       stale step beside a shift, and a
+                       step beside a stale shift.
 =====================  ====================================  =================================  ==========
 
 Every property also runs in Verilator as concurrent SVA in the unit's bound
@@ -997,14 +1073,25 @@ checker: a_delivered_word, a_delivered_once and a_request_taken in
 wtn_sync_chk (make test-unit-sync), a_pulse_has_source, a_pulse_not_lost and
 a_pulse_known in wtn_sync_pulse_chk (make test-unit-sync, test-unit-ate and the
 top-level tests; a_pulse_known can fail only in a four-valued simulator), a_latches_exclusive_sys, a_latches_exclusive_tst and
-a_returns_to_sys in wtn_occ_chk (make test-unit-occ), and a_state_next,
-a_tdo_en_shift and a_trst_clears in wtn_tap_chk (make test-unit-tap). The
+a_returns_to_sys in wtn_occ_chk (make test-unit-occ), a_state_next,
+a_tdo_en_shift and a_trst_clears in wtn_tap_chk (make test-unit-tap), and the
+five generator properties under their formal names in wtn_prpg_chk (make
+test-unit-misr and the top-level tests). The
 simulation twins bound time in cycles of one clock rather than in solver
 steps, and the pulse twin works at its ports, so it cannot tell a pulse from
-an event lost at a reset that it replaces.
+an event lost at a reset that it replaces. A simulation does not know which
+clock an edge of the generator came from, so the generator twins take an edge
+with sys_open set as a clk_sys edge and one with tst_open set as a clk_tst
+edge. Both enables may be set at one edge, which the proof allows too. These
+twins are not disabled by rst, and they take rst only with tst_open low, as
+a_no_move_unopened does.
 
 The proofs wtn_fv_occ train, wtn_fv_qch and wtn_fv_seq_abort have
-one clock, so a step there is one clk_sys edge. wtn_fv_occ train replaces the
+one clock, so a step there is one clk_sys edge. In wtn_fv_prpg a step is one
+edge of the generator's clock, the mux output, and a free input gives its
+kind. The generator starts from any state, so every state is reachable and each
+property, which relates one edge to the next, closes by induction at the first
+frame without an abstraction of the state. wtn_fv_occ train replaces the
 gates and the mux by stand-ins in dv/formal/wtn_fv_occ_gate.sv, so dom_clk
 holds the enables that the next clk_sys edge pulses, and the switch tasks check
 the real gates and mux without the train model. The train proof is unbounded: the
@@ -1080,6 +1167,18 @@ wtn_fv_seq_abort       isolation released two edges after test     a_abort_figur
 wtn_fv_seq_abort       abort not taken in a capture window         a_abort_figure
 wtn_fv_mask            dom_so taken without the chain mask         a_compactor_equal
 wtn_fv_mask            chain mask shifted by one chain             a_compactor_equal
+wtn_fv_prpg            tst_side without ~sys_open                  a_tst_edge_ate_only,
+                                                                   a_stale_lbist_held,
+                                                                   a_no_move_unopened
+wtn_fv_prpg            ate_on without ate_session                  As above.
+wtn_fv_prpg            lbist_on without ~ate_session               a_sys_edge_lbist_only,
+                                                                   a_stale_ate_held,
+                                                                   a_no_move_unopened
+wtn_fv_prpg            sys_side without ~tst_open                  a_tst_edge_ate_only,
+                                                                   a_stale_lbist_held,
+                                                                   a_no_move_unopened
+wtn_fv_prpg            reset_now without sys_side                  As above.
+wtn_fv_prpg            inject without step_now                     a_stale_ate_held
 =====================  ==========================================  ========================
 
 After the move of the mask and train proofs to k-induction and of the
@@ -1110,7 +1209,7 @@ it. Every RTL file of more than 40 lines has at least three rows. The first 30
 were drawn with shuf from each unit, half of them in control logic, and the
 later ones with shuf from each file, on lines that decide control flow, counts,
 compares, resets or clock enables (scripts/mutants.py fill). The fault comes
-from a fixed operator list in scripts/mutants.py. The interfaces (rtl/*_if.sv)
+from a fixed operator list in scripts/mutants.py. The interfaces (rtl/\*_if.sv)
 hold declarations only and have no rows. Each row names the shortest test that
 kills it, a single test of a unit bench where one reaches the line
 (unit-<bench>:<test>) and a top-level test otherwise. A failing test, checker
@@ -1135,6 +1234,9 @@ pdr:<module>           SymbiYosys on a miter of both modules started in
 pdr-macros:<module>    as pdr, with WTN_IHP_MACROS defined and the kit's
                        functional model of RM_IHPSG13_1P_256x64 read beside
                        the RTL, as synthesis reads the design
+formal:<proof>         the SymbiYosys proof <proof> of dv/formal, its
+                       default tasks or <proof>:<task>, on the mutated copy
+                       of rtl/
 =====================  =====================================================
 
 scripts/mutants.py writes every proof file from the row itself, and the
@@ -1150,6 +1252,15 @@ difference, so every x is removed before any optimization that is not -keepdc.
 Each engine of a pdr proof may take MUTANT_PROOF_LIMIT seconds of CPU time
 (300). A counterexample, an error or a stop by a limit leaves the row not
 proved, and make mutants counts it as failed.
+
+A formal row is a test, not an equivalence proof. The runner copies the proof
+file with every entry of its file list that lies in rtl/ pointed at the mutated
+copy, and first runs the proof on the original copy, where it must pass. The
+row is killed only by a failed assertion with a counterexample trace. A passing
+proof leaves it not killed, and an error, a time-out, an undecided engine or a
+missed cover point is reported as such and counted as failed, never as a kill.
+Each process of the proof may take MUTANT_FORMAL_LIMIT seconds of CPU time
+(1,200).
 
 Each proof kind was first run on rows that tests kill, to show that it finds a
 difference: pdr on rows 40 (wtn_ate), 50 (wtn_net) and 62 (wtn_seq_cmd),
@@ -1168,7 +1279,6 @@ Row    Test                  Why no test can kill it
 41     pdr:wtn_ate           last_due is read only in FRAME_CAPTURE and
                              FRAME_DONE, which follow FRAME_SHIFT at phase_last,
                              and tst_shift is high exactly in FRAME_SHIFT
-47     equiv:wtn_dec         the widened loop's extra pass writes nothing
 54     equiv:wtn_prpg        the widened loop's extra pass writes nothing
 78     equiv:wtn_top         unused_strobes has no reader
 83     pdr:wtn_net           busy_seen is read only while pending is set, and
@@ -1242,13 +1352,65 @@ rows 140 and 147, which tests kill, end not proved under the same proof. Row
 tap, seq and occ unit tests named with them. Row 32 has the same line and fault
 as row 100, and both stay.
 
+When the PRPG became the generator of ATE decompression too, rows 10, 11, 25,
+54 and 78 were moved to their new line numbers with their tests unchanged. The
+line of row 10 was rewritten to take the gated controls and the ATE step, and
+the row keeps its fault there, the first || made &&, so that no load or shift
+moves the generator. The decompressor's own LFSR, its phase shifter and that
+shifter's table are gone, because wtn_dec now injects ate_si into the PRPG and
+the chains are loaded through the PRPG phase shifter. Rows 24, 47 and 72 to 74
+left with them. The fault of row 24, the first XOR of the phase shifter made an
+OR, is back as row 199 on the PRPG phase shifter, and the faults of rows 72 to
+74 as rows 200 to 202 on the PRPG phase-shifter entries of the same chains (20,
+112 and 99). Row 47 widened the phase-shifter loop by one pass, which row 54
+already does on the PRPG's loop, so it has no new row.
+
+The lines of this change got rows 187 to 198 from the 'new' command. The
+changed lines of wtn_top, wtn_occ and wtn_ate hold no operator of the list, so
+they have no rows, and the change adds no top-level row. Like every row of the
+table, these are deliberate test bugs applied only to a copy of rtl/.
+
+==========  ==================================================  ====================
+Row         Line                                                Test
+==========  ==================================================  ====================
+187         wtn_dec.sv, ate_si[k] into stage 8k on a step       unit-ate:stream
+188 to 191  wtn_prpg.sv, the side and session gates (sys_side,  formal:wtn_fv_prpg
+            tst_side, lbist_on, ate_on)
+192 to 196  wtn_prpg.sv, each gated control (reset_now to       formal:wtn_fv_prpg
+            step_now)
+197         wtn_prpg.sv, a gated reset or clear empties the     unit-misr:shared_gen
+            generator
+198         wtn_prpg.sv, the injection of an ATE step           unit-misr:shared_gen
+199         wtn_prpg.sv, the phase shifter (row 24 before)      unit-misr:shared_gen
+200 to 202  wtn_tables_pkg.sv, PRPG_SHIFTER entries of chains   unit-misr:shared_gen
+            20, 112 and 99 (rows 72 to 74 before)
+==========  ==================================================  ====================
+
+The misr unit test shared_gen drives the mux enables, the session kind, the
+system reset and both sides' controls at random for 6,000 cycles a seed, and
+compares the generator's state and scan_in at every cycle with the bench's own
+model of the specification's rule. Its model takes the phase shifter from the
+constant tables of the documentation, which is how it catches rows 200 to 202.
+Run against rows 188 to 196 it also failed each of them on both seeds with the
+bench's own compare, though those rows name the proof. wtn_fv_prpg passed on
+the mutant of row 54, which is equivalent, so the formal kind tells the two
+apart. Row 187 ends not proved under equiv:wtn_dec, and rows 10 and 11 under
+equiv:wtn_prpg.
+
+Every row from 187 to 202 is killed, and rows 10 and 11 still are. Rows 25, 54
+and 78 are still proved by the equiv passes. Rows 187 to 202 took 197 s of CPU
+time together, measured by scripts/mutants.py run on these rows, the command
+behind make mutants, with MUTANT_WORKERS=2. Each formal row took 2 to 3 s and
+the proof on the original 7 s. Each misr row took 24 to 27 s and row 187 24 s,
+almost all of it the mutant's build.
+
 Ten rows moved to cheaper tests with their faults unchanged, each after the
 new test was run on the mutant and failed it, and passed on the original. Five
 top-level rows are killed in the tap unit bench and one in the seq bench, so
-make mutants builds the top-level bench for rows 39, 53, 78, 89 and 90 only. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
+make mutants builds the top-level bench for rows 39, 53, 89 and 90 only. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
 of CPU time each, and the equiv passes prove the same rows in 1 to 3 s. The
 equiv proofs of wtn_dec, wtn_prpg and wtn_misr each end not proved on rows
-that tests kill (rows 24, 10, 11, 106 and 13). The new seq unit test
+that tests kill (rows 187, 10, 11, 106 and 13). The new seq unit test
 reset_one_edge checks the system-domain reset rule for a one-edge reset with
 the domain functional. Two tap tests written for rows 39 and 53 (register reset
 values, and the answer to an APB CMD write within 16 cycles) killed their
@@ -1294,11 +1456,12 @@ a build. A row counts as killed only when the test's own log shows a bench,
 checker or cycle-watchdog failure, so a crash or a stop by a limit is never a
 kill. Each process of a build or test may take MUTANT_CPU_LIMIT seconds of CPU
 time (3,600), with a wall-clock backstop of MUTANT_WALL_LIMIT (21,600 s) per
-command. The runner prints each row's build and test CPU time. The ATE unit bench takes the decompressor phase shifter from the
-constant tables of the documentation, so an error in the RTL table is caught
-there. The misr unit bench still takes the PRPG shifter and space-compactor
-tables from the RTL package, so only the model-based top-level tests catch an
-error in those tables.
+command. The runner prints each row's build and test CPU time. The ATE unit
+bench reads no constant table. The misr unit bench takes the PRPG phase shifter
+and the observation compactor from the constant tables of the documentation, so
+an error in either RTL table is caught there. It takes the space compactor from
+the RTL package, so only the model-based top-level tests catch an error in that
+table.
 
 Not covered yet
 ---------------
