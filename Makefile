@@ -20,6 +20,7 @@ MUTANT_UNITS ?=
 .PHONY: all ci lint elab test mutants tables synth pnr gl coverage formal
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
 .PHONY: test-unit-sync test-unit-ate test-unit-diag test-unit-tap test-top faultcov test-ate-model test-top-random
+.PHONY: test-mbist-model
 
 all: lint elab test
 
@@ -41,7 +42,7 @@ elab:
 # suites of make test, run side by side by make ci
 UNIT_TARGETS := test-unit-occ test-unit-seq test-unit-gold test-unit-misr test-unit-sync \
   test-unit-ate test-unit-diag test-unit-tap
-TEST_TARGETS := test-regs test-model test-ate-model test-cut faultcov $(UNIT_TARGETS) test-top
+TEST_TARGETS := test-regs test-model test-ate-model test-mbist-model test-cut faultcov $(UNIT_TARGETS) test-top
 
 test: $(TEST_TARGETS)
 
@@ -71,6 +72,10 @@ test-model: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 # ate decompressor, compactor and seed solver, and the encoding figure
 test-ate-model: $(CUT_PICKLE)
 	python3 dv/model/test_ate_model.py
+
+# memory bist reference model: march sequences, fit rules, segments, compare edges and memory faults
+test-mbist-model:
+	python3 dv/model/test_mbist_model.py
 
 test-cut: cut_check
 

@@ -546,17 +546,18 @@ fields and checks their ranges, sums the OPS fields, walks the program's
 operations for the read rule (a prefix scan of a two-bit state over at most 32
 operations) and finds A_m and log2(SEG_WORDS) by priority encoders. Stage 2
 forms WORDS_m x OPS_total and min(SEG_WORDS, WORDS_m) x OPS_total, 13 by 6 bits,
-and S_m by a shift. Stage 3 sums the item lengths of a KEYON and of a one-slice
-session, takes the largest segment item, sums S, and multiplies N into the
-(P+1) x C of stage 2. Stage 4 compares, and stage 5 folds the result into cfg_ok. No
-stage divides. STATUS.MBIST_SEGS comes from the same shifts and adders on the
-registers, registered once.
+and NSEG_m by a shift. Stage 3 sums the item lengths of a KEYON and of a
+one-slice session, takes the largest segment item, sums NSEG, and multiplies N
+into the (P+1) x C of stage 2. Stage 4 compares, and stage 5 folds the result
+into cfg_ok. No stage divides. STATUS.MBIST_SEGS comes from the same shifts and
+adders on the registers, registered once.
 
-wtn_mbist forms the segment index n = i mod S once per one-slice session in the
-fetch phase, before the first slice load, by five conditional subtractions of
-16S, 8S, 4S, 2S and S from the slice index i, which is below 32. The segment's
-memory follows from comparing n with the running sums B_m, and its base and
-bound from shifts.
+The segment index n = i mod NSEG of a one-slice session is formed while its
+command is checked, by five conditional subtractions of 16, 8, 4, 2 and 1 times
+NSEG from the slice index i, which is below 32. MBIST_STATUS2.SEGMENT takes n
+when the command is accepted, so that it holds n also after a session that
+issues no operation. The segment's memory follows from comparing n with the
+running sums B_m, and its base and bound from shifts.
 
 The constraints will time the six bus ports against clk_mux_sys and
 clk_mux_sys_fall at every dom_clk port with the 30 % share of the other ports,
@@ -579,9 +580,9 @@ Where the plan is silent, the specification chooses as follows.
   windows and slice boundaries, because an unselected memory takes its
   functional port, whose scan data could write over the cells under test at a
   capture pulse.
-* Every item starts with a select edge, so that a falling-phase memory's first
-  operation is launched a whole period ahead inside the slice and two memories
-  are never selected together.
+* Every item starts with a select edge, at which no memory is selected, so
+  that a falling-phase memory's first operation is launched a whole period
+  ahead inside the slice and two memories are never selected together.
 * Every item ends with a tail of L_m edges, because all memories return their
   data on one port through the domain's select.
 * The one-slice fit check takes the largest segment of the configuration, so
@@ -620,6 +621,8 @@ Where the plan is silent, the specification chooses as follows.
   can hold against the schedule after a stop.
 * The bus lines are 0 while dom_mb_sel is 0 and keep the address and data of
   the last operation in edges without one, so that the bus is quiet when idle.
+* dom_mb_wdata carries the expected word at a read, because the written and
+  expected words come from one data path and every bus value is then defined.
 * An item without operations, the address-line test of a one-word memory, keeps
   its select edge and tail, so that the fit rule has one form for every item.
 * A read whose compare edge would come at or after x0 is not compared, because
@@ -631,26 +634,27 @@ test, with different sizes, widths, latencies and clock groups. Their models can
 inject stuck-at cells and bits, transition faults in both directions, coupling
 faults (inversion, idempotent and state) between cells of one segment and of
 different segments, address-decoder faults that force each address bit to 0 or
-1, and read-path faults of latency-2 memories (a stuck bit and a stage that
-keeps an old word). The reference model runs the schedule edge by edge from the
+1, and read-path faults of latency-2 memories (a stuck bit of the second read
+stage, and a second stage that does not advance at capture pulses and so keeps
+an old word). The reference model runs the schedule edge by edge from the
 configuration, with the operation edges, capture pulses and slice boundaries,
 simulates the March and the address-line tests on the memory models and gives
-the expected compares, first failure, progress, S, segment map and both fit
+the expected compares, first failure, progress, NSEG, segment map and both fit
 checks. The top-level tests show each fault found at its memory, address,
 element and operation, address-bit faults found by one-slice sessions as well,
 coupling between segments found by KEYON, no false failure on fault-free
 memories across PHASE, LOS, STAGGER, GROUP_MASK and TP_ENABLE settings and
-both latencies, and KEYON and RUN_SLICE with the same PREDICT, CYCLES and signatures
-with memory BIST enabled as with it off. They check RUN refused at S = 33 and at
-a KEYON one operation edge too short and accepted at the limits, every other
-refusal both ways, each segment reached by its slice index, STOP_ON_FAIL,
-ABORT, QACTIVE, the watchdog and a system reset during an item (bus idle and
-isolation within the abort limit), a diagnostic rerun started by a logic
-mismatch only and running no memory test, and the tests of the earlier releases
-with every enable clear. A bound checker, wtn_mbist_chk, asserts that
-dom_mb_sel has at most one bit set, that the bus is 0 while it is 0 and that no
-operation comes outside the operation edges or at or after x0, and the formal
-target proves the same properties at small sizes.
+both latencies, and KEYON and RUN_SLICE with the same PREDICT, CYCLES and
+signatures with memory BIST enabled as with it off. They check RUN and
+RUN_SLICE refused at NSEG = 33, a KEYON one operation edge too short refused
+and both accepted at the limits, every other refusal both ways, each segment
+reached by its slice index, STOP_ON_FAIL, ABORT, QACTIVE, the watchdog and a
+system reset during an item (bus idle and isolation within the abort limit), a
+diagnostic rerun started by a logic mismatch only and running no memory test,
+and the tests of the earlier releases with every enable clear. A bound checker,
+wtn_mbist_chk, asserts that dom_mb_sel has at most one bit set, that the bus is
+0 while it is 0 and that no operation comes outside the operation edges or at
+or after x0, and the formal target proves the same properties at small sizes.
 
 Changes to the plan
 -------------------

@@ -1405,9 +1405,11 @@ Bits     Field         MBIST_ELEMk description
 Bits     Field         STATUS description
 =======  ============  ==========================================================
 [20]     MBIST_FAIL    A memory compare of the last session failed.
-[26:21]  MBIST_SEGS    The segment count S of the current configuration (see
-                       One-slice sessions), 63 for 63 or more and while
-                       SEG_WORDS is invalid, 0 with every EN bit clear.
+[26:21]  MBIST_SEGS    The segment count NSEG of the current configuration (see
+                       One-slice sessions), formed from the WORDS fields of
+                       the enabled memories whether they are valid or not, so
+                       that a WORDS of 0 adds no segment. 63 for 63 or more and
+                       while SEG_WORDS is invalid, 0 with every EN bit clear.
 =======  ============  ==========================================================
 
 =======  ============  ==========================================================
@@ -1435,21 +1437,22 @@ Bits     Field         MBIST_STATUS2 description (progress)
 [8:5]    STEP          Element or address bit of the last operation issued.
 [10:9]   OPERATION     Operation 0 to 3 of the last operation issued.
 [22:11]  ADDRESS       Address of the last operation issued.
-[27:23]  SEGMENT       Segment n of the last one-slice session, 0 after a KEYON session.
+[27:23]  SEGMENT       Segment n of the last one-slice session with a memory test, also when it issued no operation. 0 after any other session.
 =======  ============  ==========================================================
 
-CFG_MBIST, MBIST_MEM0 to MBIST_MEM3, MBIST_MARCH and MBIST_ELEM0 to
-MBIST_ELEM7 follow the access rules and the meeting outcomes of the CFG_*
-registers. MBIST_STATUS0 to MBIST_STATUS2 are read-only and can be read while a
-session runs, and MBIST_STATUS2 then shows the position reached so far.
-STATUS.MBIST_SEGS
-follows the configuration registers, and every access that starts after a
-write to them has completed reads the new value. CLEAR and an accepted RUN,
-RUN_SLICE or ATE start clear STATUS.MBIST_FAIL and MBIST_STATUS0 to
-MBIST_STATUS2. In the register network the configuration registers (0x0A0 to
-0x0D4) belong to the session control segment and MBIST_STATUS0 to MBIST_STATUS2
-(0x0D8 to 0x0E0) to the status segment. The network keeps its four SIBs, so
-its chain at reset is unchanged.
+CFG_MBIST, MBIST_MEM0 to MBIST_MEM3, MBIST_MARCH and MBIST_ELEM0 to MBIST_ELEM7
+follow the access rules and the meeting outcomes of the CFG_* registers.
+MBIST_STATUS0 to MBIST_STATUS2 are read-only and can be read while a session
+runs, and MBIST_STATUS2 then shows the position reached so far.
+STATUS.MBIST_SEGS follows the configuration registers, and every access that
+starts after a write to them has completed reads the new value. CLEAR and an
+accepted RUN, RUN_SLICE or ATE start clear STATUS.MBIST_FAIL and MBIST_STATUS0
+to MBIST_STATUS2. An accepted RUN or RUN_SLICE of a one-slice session with a
+memory test sets MBIST_STATUS2.SEGMENT to its segment n at the same time. In
+the register network the configuration registers (0x0A0 to 0x0D4) belong to the
+session control segment and MBIST_STATUS0 to MBIST_STATUS2 (0x0D8 to 0x0E0) to
+the status segment. The network keeps its four SIBs, so its chain at reset is
+unchanged.
 
 March program
 ^^^^^^^^^^^^^
@@ -1514,14 +1517,22 @@ An item without operations still takes its select edge and its tail. An
 operation occupies one operation edge, and a read is compared while the later
 operations go on, so the memory test adds no clk_sys cycle to a session.
 
-Memory m of an item samples dom_mb_sel[m] = 1 at each of its clock edges from
-the first operation edge of the item to its last tail edge, capture pulses
-included, and 0 at every other clock edge. At an operation edge it samples the
-operation on dom_mb_we, dom_mb_re, dom_mb_addr and dom_mb_wdata. At the other
-edges of the item it samples dom_mb_we and dom_mb_re at 0, with dom_mb_addr and
-dom_mb_wdata unchanged since the last operation. Each value is set at a clk_sys
-edge of the same kind as the clock edge that samples it, falling for a shift
-pulse of a falling-phase group and rising otherwise, no earlier than the
+Memory m of an item is selected from the operation edge after the select edge
+to the last tail edge of the item. It samples dom_mb_sel[m] = 1 at each of its
+clock edges in that span, capture pulses included, and 0 at every other clock
+edge. At the select edge, and at any capture pulse between the select edge and
+the next operation edge, no memory is selected and the whole bus is 0. The
+select of one memory is therefore cleared before that of the next is set,
+whatever their phases.
+
+At an operation edge the memory samples the operation on dom_mb_we, dom_mb_re,
+dom_mb_addr and dom_mb_wdata. dom_mb_wdata carries the word written at a write
+and the word expected at a read, with the bits at and above W at 0. At the
+other edges of the span it samples dom_mb_we and dom_mb_re at 0, with
+dom_mb_addr and dom_mb_wdata as at the last operation of the item. In an item
+without operations they are 0 over the whole tail. Each value is set at a
+clk_sys edge of the same kind as the clock edge that samples it, falling for a
+shift pulse of a falling-phase group and rising otherwise, no earlier than the
 memory's clock edge before that one and at least one clk_sys period before it.
 
 A read issued at clock edge k of memory m is compared at its clock edge
@@ -1536,7 +1547,7 @@ boundary. The memory test pauses after the last shift edge of one slice and
 resumes at the first shift edge of the next, and a read issued in the last L_m
 operation edges of a slice is compared at the first clock edges of the next
 slice. A one-slice session hands the domain back after its slice, so its items
-must end by the last shift edge of the slice, which RUN checks.
+must end by the last shift edge of the slice, which RUN and RUN_SLICE check.
 
 No operation is issued at the dom_clk pulse of edge x0 or later, and a read
 whose compare edge would come at or after that pulse is not compared.
@@ -1573,42 +1584,44 @@ and each one-slice session tests a part of the memories. Its items are, in
 order:
 
 1. the address-line test of each enabled memory, in the order memory 0 to 3,
-2. the March over segment n = i mod S.
+2. the March over segment n = i mod NSEG.
 
 Address-line test. Let A_m be the address width of memory m, the smallest A
 with 2^A at or above WORDS_m (0 for a memory of one word). For each address bit
 k from 0 to A_m - 1 in ascending order, the test issues four operations at
-consecutive operation edges: a write of all zeros to address 0, a write of all
-ones to address 2^k, a read of address 0 that expects all zeros and a read of
-address 2^k that expects all ones. The data is taken over the memory's width,
-whatever BACKGROUND holds. The test has 4 x A_m operations. An address-decoder
-fault that makes address 2^k reach the word of address 0, or address 0 reach
-that of 2^k, fails one of the two reads. Every one-slice session therefore
-checks each address bit of every enabled memory whole.
+consecutive operation edges. Numbered 0 to 3 in this order, they are a write of
+all zeros to address 0, a write of all ones to address 2^k, a read of address 0
+that expects all zeros and a read of address 2^k that expects all ones. The
+data is taken over the memory's width, whatever BACKGROUND holds. The test has
+4 x A_m operations. An address-decoder fault that makes address 2^k reach the
+word of address 0, or address 0 reach that of 2^k, fails operation 2, the read
+of address 0. Every one-slice session therefore checks each address bit of
+every enabled memory whole.
 
-Segments. Enabled memory m is split into S_m = ceil(WORDS_m / SEG_WORDS)
+Segments. Enabled memory m is split into NSEG_m = ceil(WORDS_m / SEG_WORDS)
 segments of SEG_WORDS words, the last one shorter when WORDS_m is not a
 multiple of SEG_WORDS. The segments are numbered from 0 across the enabled
-memories in memory order, and S is the sum of S_m. With B_m the number of
-segments of the enabled memories below m, segment n lies in memory m when
-B_m <= n < B_m + S_m. It covers the addresses from (n - B_m) x SEG_WORDS up to
-one less than the smaller of (n - B_m + 1) x SEG_WORDS and WORDS_m. Slice index
-i tests segment i mod S, so slice indices 0 to 31 reach every segment when S is
-32 or less. The March of a segment covers the cells of that segment only, so
-coupling between cells of different segments is covered only by a KEYON
-session.
+memories in memory order, and the segment count NSEG is the sum of NSEG_m. With
+B_m the number of segments of the enabled memories below m, segment n lies in
+memory m when B_m <= n < B_m + NSEG_m. It covers the addresses from
+(n - B_m) x SEG_WORDS up to one less than the smaller of
+(n - B_m + 1) x SEG_WORDS and WORDS_m. Slice index i tests segment i mod NSEG,
+so slice indices 0 to 31 reach every segment when NSEG is 32 or less. The March
+of a segment covers the cells of that segment only, so coupling between cells
+of different segments is covered only by a KEYON session.
 
-RUN refuses a one-slice session when S is above 32, or when
+RUN and RUN_SLICE refuse a one-slice session when NSEG is above 32, or when
 
     sum over enabled m of (1 + 4 x A_m + L_m)
         + max over enabled m of (1 + min(SEG_WORDS, WORDS_m) x OPS_total + L_m)  >  (P+1) x C
 
-The second term is the longest segment item that the configuration can give,
-so whether a configuration is accepted does not depend on the slice index. With
+The second term is the longest segment item that the configuration can give, so
+whether a configuration is accepted does not depend on the slice index. With
 four memories of 4,096 words at latency 1, the reset program and the reset
-session (P = 256, C = 150, 38,550 shift edges), SEG_WORDS = 512 gives S = 32
+session (P = 256, C = 150, 38,550 shift edges), SEG_WORDS = 512 gives NSEG = 32
 and 200 + 5,122 = 5,322 operation edges and is accepted. SEG_WORDS = 256 gives
-S = 64 and SEG_WORDS = 4,096 gives 41,162 operation edges, and both are refused.
+NSEG = 64 and SEG_WORDS = 4,096 gives 41,162 operation edges, and both are
+refused.
 
 Configuration checks
 ^^^^^^^^^^^^^^^^^^^^
@@ -1625,7 +1638,8 @@ any of these holds:
   order, does not expect the value of the last write before it, or comes before
   any write. Such a program fails on a good memory. March C- meets this rule.
 * A RUN in KEYON mode breaks the rule of KEYON sessions.
-* A one-slice session has S above 32 or breaks the rule of one-slice sessions.
+* A one-slice session has NSEG above 32 or breaks the rule of one-slice
+  sessions.
 
 With every EN bit clear none of these is checked. The fields of a memory whose
 EN bit is clear are never checked. The sequencer evaluates these rules beside
@@ -1647,7 +1661,7 @@ span it comes, from the slice load to the next slice load or to x0.
 ==================================  ==========================================================
 Event                               Outcome
 ==================================  ==========================================================
-A compare fails                     STATUS.MBIST_FAIL, STATUS.FAIL, the FAIL_MAP bit of the slice index and FAULT.DET (fault_det) are set no later than the eighth rising clk_sys edge after the compare edge. The first failing compare after a CLEAR or an accepted command also sets MBIST_STATUS0 and MBIST_STATUS1 at that edge, and later ones leave them unchanged.
+A compare fails                     STATUS.MBIST_FAIL, STATUS.FAIL, the FAIL_MAP bit of the slice index and FAULT.DET (fault_det) are set no later than rising clk_sys edge e + 8 after a compare at rising edge e, and e + 7 after a compare at the falling edge half a period before edge e. The first failing compare after a CLEAR or an accepted command also sets MBIST_STATUS0 and MBIST_STATUS1 by that edge, and later ones leave them unchanged.
 A compare fails, STOP_ON_FAIL set   A KEYON session exits at the end of that slice, with x0 at the next slice load edge, as a logic mismatch does with CFG_SESSION.STOP_ON_FAIL. PREDICT is rewritten to x0 + 11 + RESET_HOLD before x0. A failure in the last slice changes nothing.
 Last item ends before x0            MBIST_STATUS2.COMPLETE is set.
 Session ends                        STATUS.PASS is set under the rule of Slice results and only if no compare of the session failed.
@@ -1666,9 +1680,10 @@ at the x0 that the abort table gives, a + 2 at the latest. No operation is
 issued from the pulse of x0 on, dom_mb_sel is cleared no later than x0, and
 isolation is released at x0 + 11 as before, no later than 13 cycles after the
 ABORT write (limit 24). A session that ends at a slice boundary, through an OTP
-error or either STOP_ON_FAIL, ends its memory test there. MBIST_STATUS2 then
-shows the last operation issued and COMPLETE stays clear. A session that ends before its first slice load runs no
-memory test.
+error or either STOP_ON_FAIL, ends its memory test there. After any of these
+ends MBIST_STATUS2 shows the last operation issued, and COMPLETE is set when
+every item ended before x0, as in an undisturbed session. A session that ends
+before its first slice load runs no memory test.
 
 A system reset stops the memory test at once. The bus outputs are 0 no later
 than edge e1 + 2, like the other outputs in Resets, so the free-running dom_clk
@@ -1685,10 +1700,13 @@ Memory BIST integration rules
 * Memory m and its collar are clocked by dom_clk[GROUP] alone.
 * At a clock edge that samples its select bit set, the memory performs the bus
   operation and ignores its functional port. With the bit clear it takes its
-  functional port, which carries scan data in LBIST. The memory test does not
-  depend on what the memory holds before an item, because every accepted
-  program writes each cell before reading it and the address-line test writes
-  before it reads.
+  functional port, which carries scan data in LBIST. On a fault-free memory
+  the memory test passes whatever the memory holds before an item, because
+  every accepted program writes each cell before reading it and the
+  address-line test writes before it reads. With a fault whose effect depends
+  on the stored value, the first failure recorded can still depend on it. A
+  cell that cannot fall, for example, is found at element 1 of March C- when it
+  starts at 1 and at element 3 when it starts at 0.
 * dom_mb_rdata carries the read data of the memory whose select bit is set in
   bits 0 to WIDTH-1. The data of a read sampled at clock edge k must be at the
   port at clock edge k + LATENCY, whatever the bus carries at edges k + 1 to

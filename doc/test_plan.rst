@@ -55,6 +55,15 @@ ATE model         make test-ate-model         ATE scan-in of the shared PRPG aga
                                               reaches every capture with TP_ENABLE set and 0
                                               with it clear, and all ones changes the
                                               expected ate_so.
+MBIST model       make test-mbist-model       The memory BIST reference model, ahead of its
+                                              RTL: the reset program is March C-, fault-free
+                                              memories pass with every background, latency
+                                              and program, each fault kind is found at its
+                                              address by KEYON and by one-slice sessions as
+                                              specified, cross-segment coupling by KEYON
+                                              only, the fit and segment limits both ways, the
+                                              worked examples and MATS+ and March X against
+                                              hand-expanded operation lists.
 core under test   make test-cut               The core under test's RTL against kyupy on its
                                               netlist, 1,536 random patterns in six capture
                                               configurations, with dom_tp_en off, one random
