@@ -9,4 +9,7 @@ if {[llength $macro_clock_pins] != 3} {
   error "syn/pre_cts.tcl expects 3 RAM macro clock pins, found [llength $macro_clock_pins]"
 }
 set_clock_uncertainty -hold 1.0 $macro_clock_pins
-set_clock_uncertainty -hold 0.3 [get_clocks {clk_mux_sys clk_mux_tst}]
+# The shared generator runs on the mux output, about 1.4 ns of clock tree after the clk_sys
+# flops that drive it. With 0.3 ns here the routed layout missed hold on its reset path by 0.06 ns.
+set_clock_uncertainty -hold 0.45 [get_clocks clk_mux_sys]
+set_clock_uncertainty -hold 0.3 [get_clocks clk_mux_tst]
