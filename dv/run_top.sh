@@ -24,10 +24,14 @@ mkdir -p "$BUILD/cov"
 # the bench's c++ build peaks at about 1.5 GB with coverage counting
 source scripts/memory_slots.sh
 
-# -O1 in place of the default -Os roughly halves the cpu time of the c++ build
+# -O1 in place of the default -Os roughly halves the cpu time of the c++ build. An OPT_FAST
+# that the caller sets in MAKEFLAGS (the mutant runner's -O0) is left alone, because an
+# assignment passed by verilator's -MAKEFLAGS would override it
+CXX_OPT=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1")
+[[ ${MAKEFLAGS:-} == *OPT_FAST=* ]] && CXX_OPT=()
 build_bench() {
   take_memory 2
-  if ! verilator --binary --timing --assert -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
+  if ! verilator --binary --timing --assert -O2 "${CXX_OPT[@]}" -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \
       --top-module wtn_tb_top -Mdir "$BUILD/obj" -o wtn_tb \
       dv/tests/top/t_watchdog.vlt dv/tests/top/t_coverage.vlt -F "$RTL_LIST" -F "$(dirname "$RTL_LIST")/chk/wtn_chk.f" -f dv/tb/tb.f >"$BUILD/logs/build.log" 2>&1; then
     release_memory
