@@ -48,24 +48,22 @@ written by hand. The specification is doc/interface.rst.
 | OTP record fetch and prefetch, CRC-32, retries, PREADY timeout, interval record stream | built, unit and top-level tests |
 | Clock controller: capture trains of 1 to 4 pulses, group mask, stagger, stop at a pulse boundary | built, unit and top-level tests |
 | Clock mux between clk_sys and clk_tst, tester pulses on request, stopped-clock escape | built, unit and top-level tests |
-| ATE compression: COMP_CFG, start code, framer, decompressor (wtn_dec), X-tolerant compactor (wtn_cmp), capture on clk_sys | built, unit and top-level tests |
+| ATE compression: COMP_CFG, start code, framer, channel injection (wtn_dec) into the shared PRPG, X-tolerant compactor (wtn_cmp), capture on clk_sys | built, unit and top-level tests |
 | Diagnosis: diagnostic session, first failing interval, 160 x 150 capture buffer | built, unit and top-level tests |
 | TAP (IDCODE, BYPASS, COMP_MODE, IJTAG_ACCESS) and the four-SIB register network | built, unit and top-level tests |
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level; layout misses hold (see Known issues) |
-| PRPG shared with the decompressor (second release) | not built |
-| Memory BIST (second release) | not built |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
+| PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
+| Memory BIST (second release) | specified (interface specification, Memory BIST), reference model and its checks (make test-mbist-model); RTL not built |
 
-The features of release 1.0, launch-on-shift, staggered shift and test points
-are built and tested at the top level, every limit of the specification is met
-and no known data corruption or hang remains. make synth passes on this RTL.
-Both layouts of the test-point RTL missed hold at the fast corner on a dom_si
-output, by 0.07 ns at best (see Synthesis and layout), so make pnr fails on
-this RTL. make gl passes on it. Because make pnr fails, this commit is not
-called a release. The second release is not complete: the shared PRPG and
-memory BIST are not built.
+The features of release 1.0, launch-on-shift, staggered shift, test points and
+the PRPG shared with the decompressor are built and tested at the top level,
+every limit of the specification is met and no known data corruption or hang
+remains. make synth, make pnr and make gl pass on this RTL. The second release
+is not complete, because memory BIST is specified and has its reference model
+but is not built, so this commit is not called a release.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -185,7 +183,7 @@ Every figure below was measured by the make target named with it.
 | Stuck-at coverage of the core under test, 8,192 patterns, without / with test points | 98.32% / 98.57% | at least 95% | make faultcov |
 | Launch-on-capture transition coverage, 8,192 patterns, without / with test points | 89.96% / 90.28% | at least 85% | make faultcov |
 | Launch-on-shift transition coverage, 8,192 patterns, without / with test points | 96.59% / 96.73% | none in the requirements | make faultcov |
-| Random test cubes with 1 to 360 care bits encoded into decompressor seeds, C = 150, WARMUP = 7, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
+| Random test cubes with 1 to 360 care bits encoded into seeds of the shared generator, C = 150, WARMUP = 8, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
 | Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
 | Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
@@ -208,9 +206,12 @@ points' own 230 faults lower the figures without points by 0.03 to 0.04. Faults 
 the list, because the capture netlist ties those signals. The launch-on-shift
 figure uses the same fault list, with the scan state before the last shift edge
 as the launch frame and the loaded pattern as the capture frame. The capture
-netlist has no scan-path multiplexers, so they are not counted. The encoding figure
-at WARMUP = 4 is 95.5% on the same cubes; WARMUP = 7 is the smallest warm-up at
-which every decompressor stage holds free variables by the first shift.
+netlist has no scan-path multiplexers, so they are not counted. On the same
+cubes the encoding figure is 100.0% at WARMUP = 7 and 87.1% at WARMUP = 4
+(release 1.0's own decompressor gave 95.5% at 4). WARMUP = 8 is the figure that
+counts, because the shared generator's scan-in register reads the state before
+each step, and from the eighth cycle on the channel bits reach every generator
+state (make test-ate-model checks the rank).
 
 One proof of make formal is bounded: the ABORT to isolation release of wtn_seq
 with wtn_qch and wtn_xctl, to 80 edges at CHAIN_LEN 1 or 2, 16 patterns and up
@@ -253,16 +254,20 @@ fails on a missing or unparsed report, an unrouted net, a router DRC or antenna
 violation, or negative setup, hold, recovery or removal slack at either corner.
 None of these targets is part of CI.
 
-| Figure (make synth on the current RTL) | Value |
-|---|---|
-| Cells after synthesis, RAM macros included | 38,698 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 837,389 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.46 / 14.83 / 29.56 ns |
-| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 9.79 / 4.32 / 20.54 ns |
+| Figure (make synth) | Test-point RTL, before | This commit's RTL, shared PRPG |
+|---|---|---|
+| Cells after synthesis, RAM macros included | 38,698 | 37,693 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 837,389 um2 | 827,457 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.46 / 14.83 / 29.56 ns | 3.47 / 14.79 / 29.56 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 9.79 / 4.32 / 20.54 ns | 10.48 / 5.18 / 20.88 ns |
+
+Sharing the PRPG with the decompressor removed 1,005 cells and 9,932 um2: the
+decompressor's 64-bit LFSR, its 160-output phase shifter and the 160-bit
+multiplexer at dom_si, less the gating that the shared generator gained. Both
+columns were synthesized by make synth on this machine on the same day.
 
 The smallest clk_sys setup slack before placement is on the half-period path
-from the sequencer's shift control into the falling-edge enable flops of
-wtn_occ. Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
+from the sequencer into the falling-edge enable flops of wtn_occ. Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
 netlist lacked: the hierarchical read of the layout flow tied the register
 file's JTAG reset, ATE request and COMP_CFG outputs to unknown values (design
 review R30), so synthesis removed the ATE session and the paths that depend on
@@ -281,6 +286,27 @@ group 2 masked, a RUN_SLICE of 32 patterns at chain length 12 with PHASE
 against the model. It then runs wtn_sync_pulse and wtn_ate alone as netlists
 from X with clk_tst running and parked. On this commit's RTL it gave 215 passed,
 0 failed and 8 passed, 0 failed.
+
+make pnr passes on this commit's RTL, with the shared PRPG, at the second
+attempt: every net routed, no router DRC or antenna violation, and setup, hold,
+recovery and removal met at both corners. The first attempt missed hold at the
+fast corner on clk_mux_sys by 0.06 ns, from the system reset synchronizer into
+a state flop of the generator, which now runs on the mux output about 1.4 ns of
+clock tree after the clk_sys flops that drive it. The second raised the hold
+margin that syn/pre_cts.tcl adds on clk_mux_sys for the repairs from 0.3 to
+0.45 ns and left clk_mux_tst at 0.3 ns. The dom_si paths of the earlier misses
+are gone with the dom_si multiplexer. The layout's design area is 968,203 um2
+(54 % of the core).
+
+| Figure (make pnr, this commit's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+|---|---|---|---|---|---|---|
+| Setup slack, ns | 2.67 / 5.03 | 14.97 / 15.36 | 29.92 / 30.71 | 3.92 / 8.95 | 1.87 / 3.79 | 17.90 / 20.28 |
+| Hold slack, ns | 0.40 / 0.17 | 0.41 / 0.15 | 0.46 / 0.15 | 1.74 / 0.12 | 8.41 / 6.91 | 1.43 / 0.44 |
+
+Recovery and removal slack are 5.86 and 0.43 ns at the slow corner, 6.10 and
+0.28 ns at the fast one. The first attempt had setup 3.95 and 2.47 ns at the slow
+corner on clk_mux_sys and clk_mux_sys_fall and hold -0.06 ns at the fast corner
+on clk_mux_sys.
 
 make pnr ran once on the test-point RTL, on a copy whose wtn_occ still gated
 capture_pulse with two terms that this commit takes out as redundant (functional
@@ -327,8 +353,12 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make pnr fails on the test-point RTL: after two layout attempts hold is missed at the fast corner on clk_mux_sys, by 0.07 ns at best (dom_si[121] against the dom_clk[3] port, first attempt, whose copy still had the two capture_pulse terms that this commit removes) and by 0.26 ns in the second, with 0.4 ns of hold margin before routing (see Synthesis and layout). syn/check_pnr.py fails both.
 - make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (140.0 and 109.0 CPU-minutes, see Use), with a margin of 10 CPU-minutes on 8 cores. The 8-core run had make synth beside it for part of the time, and the 2-core run had make gl on the other six cores. The shared PRPG and memory BIST will add to the run, and the mutant run (about half of it) grows with every new line.
+- Shared PRPG: a system reset is asynchronous to clk_tst, so one that comes in an ATE shift can cut a tester step in the generator, and one that ends before the mux is back on clk_sys leaves the generator uncleared. Neither state is read, because every slice loads its seed and every ATE pattern clears the generator at its mask load. This is reasoned, and tested only by the system-reset cases of ate_end_slice_reset and ate_sys_reset_*, which run zero-delay and without metastability. The SDC names the reset as the one event on the clk_sys to clk_mux_tst path.
+- Shared PRPG: the proof wtn_fv_prpg takes as given that a clk_sys edge reaches the generator only with the mux's clk_sys gate enabled and a clk_tst edge only with its clk_tst gate enabled. That follows from the mux's gate latches, and no proof ties it to the mux output that clocks the generator. Its twins in wtn_prpg_chk read the enables as sampled at the generator's edge, so in simulation they tell the clocks apart by the enables, not by the edge's source.
+- Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
+- Shared PRPG: ATE channel data encoded for release 1.0's decompressor loads other values on this RTL and must be encoded again. The pattern format, COMP_CFG and the tester cycle numbering are unchanged. The encoding figure is 100.0% at WARMUP = 7 as at 8 on this cube set, so it does not separate the two; the rank check of make test-ate-model does.
+- Shared PRPG mutants: the changed lines of wtn_top, wtn_occ and wtn_ate carry no operator of the fixed list and have no row. Rows 200 to 202 (entries of the phase-shifter table) are caught because the misr bench reads the table from the constant tables document.
 - The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
