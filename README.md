@@ -115,39 +115,36 @@ failure with its own line. A hang is judged by the benches' cycle watchdogs.
 The specification's limit for a CI run is 150 CPU-minutes, so that it ends
 within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. A
 clean-clone .ci/run of this commit's RTL and tests with an empty HOME, on an
-otherwise idle 8-core machine with make synth beside it for part of the run,
-passed 847 checks with none failed. It took 1,313 s of wall time and 140.0
-CPU-minutes in all (128.7 user, 11.3 system), packages installed included.
-make ci itself took 1,197 s. Its CPU seconds per suite:
+otherwise idle 8-core machine, passed 891 checks with none failed. It took
+1,099 s of wall time and 113.9 CPU-minutes in all (103.6 user, 10.4 system),
+packages installed included. make ci itself took 1,001 s. Its CPU seconds per
+suite:
 
 | Suite | CPU s | Suite | CPU s |
 |---|---|---|---|
-| mutants | 4,274 | test-unit-tap | 80 |
-| test-top | 2,314 | test-unit-gold | 69 |
-| formal | 437 | test-unit-misr | 62 |
-| test-model | 351 | test-unit-occ | 58 |
-| test-cut | 169 | test-unit-diag | 49 |
-| test-unit-seq | 156 | test-unit-sync | 46 |
-| faultcov | 103 | test-ate-model | 43 |
-| test-unit-ate | 38 | test-regs | 14 |
-| coverage | 7 | lint, elab | 3, 4 |
+| mutants | 3,013 | test-unit-misr | 64 |
+| test-top | 2,197 | test-unit-gold | 58 |
+| formal | 435 | test-unit-occ | 50 |
+| test-model | 280 | test-ate-model | 46 |
+| test-cut | 150 | test-unit-diag | 41 |
+| test-unit-seq | 136 | test-unit-sync | 40 |
+| faultcov | 92 | test-unit-ate | 34 |
+| test-unit-tap | 68 | test-regs | 12 |
+| coverage | 6 | lint, elab, test-mbist-model | 3, 3, 2 |
 
-Of the mutant run's 4,274 s, 754 s were the original builds of the nine
-benches and their named tests (the top-level bench 445 s). Of test-top's
-2,314 s, 1,187 s were the 154 tests, of which the seven KEYON tests took 93
-to 111 s each, and the rest the bench build and 161 model cases.
+Of the mutant run's 3,013 s, 407 s were the original builds of the benches and
+their named tests. The mutant runner builds the top-level bench at -O0, as it
+does the unit benches; until this commit dv/run_top.sh overrode that with -O1,
+and the same run took 4,274 s before. Of test-top's 2,197 s, 1,170 s were the
+158 tests, of which the seven KEYON tests took 95 to 106 s each, and the rest
+the bench build and the model cases.
 
-A second clean-clone .ci/run of the same RTL and tests with an empty HOME, confined
-to 2 cores (taskset -c 0,1, nproc 2, two mutant workers from the memory pool),
-also passed 847 checks with none failed. It took 3,335 s of wall time and 109.0
-CPU-minutes (100.7 user, 8.2 system), and make ci 3,253 s, with make gl
-running on the other six cores. Its CPU seconds per suite were mutants 3,297,
-test-top 1,839, formal 343, test-model 259, test-cut 134, test-unit-seq 122,
-faultcov 85, test-unit-tap 68, test-unit-gold 53, test-unit-misr 49,
-test-unit-occ 46, test-unit-diag 38, test-unit-sync 37, test-ate-model 32,
-test-unit-ate 31, test-regs 11, coverage 5, elab 3 and lint 2. Both runs are
-within the limit of 150 CPU-minutes, the 2-core run within 100 minutes and the
-8-core run within the aim of 30 minutes.
+The last 2-core figure is of the test-point RTL, the commit before the shared
+PRPG: a clean-clone .ci/run with an empty HOME, confined to 2 cores (taskset -c
+0,1, nproc 2, two mutant workers from the memory pool), passed 847 checks with
+none failed in 3,335 s of wall time and 109.0 CPU-minutes, with make gl running
+on the other six cores. Both runs are within the limit of 150 CPU-minutes, the
+2-core run within 100 minutes and the 8-core run within the aim of 30 minutes.
 
 Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
 0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
@@ -184,15 +181,18 @@ Every figure below was measured by the make target named with it.
 | Launch-on-capture transition coverage, 8,192 patterns, without / with test points | 89.96% / 90.28% | at least 85% | make faultcov |
 | Launch-on-shift transition coverage, 8,192 patterns, without / with test points | 96.59% / 96.73% | none in the requirements | make faultcov |
 | Random test cubes with 1 to 360 care bits encoded into seeds of the shared generator, C = 150, WARMUP = 8, 1,000 cubes | 100.0% | at least 98% | make test-ate-model |
-| Encoded ATE patterns unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (22,240 bits) | all | make test-top (ate_session_*) |
+| Encoded ATE patterns, solved against the shared generator, unloading to the model's compacted values, up to 3 X chains masked per pattern | every care bit of 4 sessions (23,136 bits) | all | make test-top (ate_session_*) |
+| ATE session ended by ABORT, STOP, QACTIVE, tester reset, JTAG reset or system reset at a drawn phase, clk_tst running or parked, or parked mid-shift and ended by ABORT, then RUN_SLICE: signature, CYCLES and PREDICT equal to the model's | every case passes, also with clk_tst still parked | as specified | make test-top (ate_end_slice_host, ate_end_slice_reset, ate_parked_slice) |
+| KEYON, an ATE session and a RUN_SLICE in turn, each against the model | passes | as specified | make test-top (keyon_ate_slice) |
+| Shared generator: its state moves at a clk_sys edge only under an LBIST control and at a clk_tst edge only under an ATE control, every input free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_prpg) |
 | Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.6% (425 of 459) | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.4% (626 of 636) | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.5% (421 of 455) | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.4% (624 of 634) | at least 90% | make coverage |
 | Cover statements of the test plan hit | 65 of 65 | every one | make coverage |
-| Formal proofs and covers | 16 proved (15 unbounded, 1 bounded), 2 covers reached, 437 s of CPU time in the 8-core clean-clone CI run | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 156 killed, 11 proved equivalent, 2 waived, of 169, in the 8-core clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
+| Formal proofs and covers | 17 proved (16 unbounded, 1 bounded), 3 covers reached, 435 s of CPU time in the 8-core clean-clone CI run | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 168 killed, 10 proved equivalent, 2 waived, of 180, in the 8-core clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -353,7 +353,7 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (140.0 and 109.0 CPU-minutes, see Use), with a margin of 10 CPU-minutes on 8 cores. The 8-core run had make synth beside it for part of the time, and the 2-core run had make gl on the other six cores. The shared PRPG and memory BIST will add to the run, and the mutant run (about half of it) grows with every new line.
+- make ci is within the specification's limit of 150 CPU-minutes: 113.9 CPU-minutes on 8 cores for this commit, and 109.0 on 2 cores for the commit before it (see Use); the 2-core figure was not taken again. Memory BIST will add tests and mutant rows, and the mutant run is still about two fifths of the total.
 - Shared PRPG: a system reset is asynchronous to clk_tst, so one that comes in an ATE shift can cut a tester step in the generator, and one that ends before the mux is back on clk_sys leaves the generator uncleared. Neither state is read, because every slice loads its seed and every ATE pattern clears the generator at its mask load. This is reasoned, and tested only by the system-reset cases of ate_end_slice_reset and ate_sys_reset_*, which run zero-delay and without metastability. The SDC names the reset as the one event on the clk_sys to clk_mux_tst path.
 - Shared PRPG: the proof wtn_fv_prpg takes as given that a clk_sys edge reaches the generator only with the mux's clk_sys gate enabled and a clk_tst edge only with its clk_tst gate enabled. That follows from the mux's gate latches, and no proof ties it to the mux output that clocks the generator. Its twins in wtn_prpg_chk read the enables as sampled at the generator's edge, so in simulation they tell the clocks apart by the enables, not by the edge's source.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
