@@ -3,8 +3,6 @@ import json
 import subprocess
 import sys
 import tempfile
-import time
-import traceback
 from pathlib import Path
 
 import galois
@@ -15,6 +13,7 @@ sys.path.insert(0, str(HERE))
 
 import gen_ate_case  # noqa: E402
 import wtn_ate_model as am  # noqa: E402
+import wtn_checks  # noqa: E402
 import wtn_model as wm  # noqa: E402
 
 CASES = HERE.parents[0] / 'tests' / 'cases'
@@ -549,27 +548,7 @@ def encoding_figure():
 
 
 def main(argv):
-    selected = set(argv[1:])
-    passed = 0
-    failed = 0
-    for function in checks:
-        if selected and function.__name__ not in selected:
-            continue
-        start = time.time()
-        try:
-            function()
-        except Exception:
-            failed += 1
-            print(f'FAIL {function.__name__}')
-            traceback.print_exc()
-        else:
-            passed += 1
-            print(f'PASS {function.__name__} ({time.time() - start:.1f} s)')
-    for note in notes:
-        print(f'note: {note}')
-    print(f'{passed} passed, {failed} failed')
-    return 1 if failed or not passed else 0
-
+    return wtn_checks.run(checks, notes, set(argv[1:]))
 
 if __name__ == '__main__':
     sys.exit(main(sys.argv))

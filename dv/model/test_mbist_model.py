@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
 import sys
-import time
-import traceback
 from pathlib import Path
 
 import numpy as np
@@ -10,6 +8,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
 import wtn_mbist_model as mb  # noqa: E402
+import wtn_checks  # noqa: E402
 import wtn_model as wm  # noqa: E402
 
 checks = []
@@ -759,27 +758,7 @@ def configuration_refusals():
 
 
 def main(argv):
-    selected = set(argv[1:])
-    passed = 0
-    failed = 0
-    for function in checks:
-        if selected and function.__name__ not in selected:
-            continue
-        start = time.time()
-        try:
-            function()
-        except Exception:
-            failed += 1
-            print(f'FAIL {function.__name__}')
-            traceback.print_exc()
-        else:
-            passed += 1
-            print(f'PASS {function.__name__} ({time.time() - start:.1f} s)')
-    for note in notes:
-        print(f'note: {note}')
-    print(f'{passed} passed, {failed} failed')
-    return 1 if failed or not passed else 0
-
+    return wtn_checks.run(checks, notes, set(argv[1:]))
 
 if __name__ == '__main__':
     sys.exit(main(sys.argv))

@@ -1,13 +1,11 @@
 #!/usr/bin/env python3
 import functools
 import json
-import os
 import random
 import re
 import subprocess
 import sys
 import tempfile
-import traceback
 import zlib
 from pathlib import Path
 
@@ -17,6 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
 import wtn_gf as gf  # noqa: E402
+import wtn_checks  # noqa: E402
 import wtn_model as wm  # noqa: E402
 
 SESSION_STEPS = 32 * 1025 * 150
@@ -1603,30 +1602,8 @@ def tp_random_family():
         assert f'tp_en {int(index):x} {int(case["tp"]["tp_en"][index], 0):08x}' in model
 
 
-def cpu_seconds():
-    used = os.times()
-    return used.user + used.system + used.children_user + used.children_system
-
-
 def main():
-    passed = 0
-    failed = 0
-    for function in checks:
-        start = cpu_seconds()
-        try:
-            function()
-        except Exception:
-            failed += 1
-            print(f'FAIL {function.__name__}')
-            traceback.print_exc()
-        else:
-            passed += 1
-            print(f'PASS {function.__name__} ({cpu_seconds() - start:.1f} s of cpu)')
-    for note in notes:
-        print(f'note: {note}')
-    print(f'{passed} passed, {failed} failed')
-    return 1 if failed else 0
-
+    return wtn_checks.run(checks, notes, cpu=True)
 
 if __name__ == '__main__':
     sys.exit(main())
