@@ -139,12 +139,18 @@ and the same run took 4,274 s before. Of test-top's 2,197 s, 1,170 s were the
 158 tests, of which the seven KEYON tests took 95 to 106 s each, and the rest
 the bench build and the model cases.
 
-The last 2-core figure is of the test-point RTL, the commit before the shared
-PRPG: a clean-clone .ci/run with an empty HOME, confined to 2 cores (taskset -c
-0,1, nproc 2, two mutant workers from the memory pool), passed 847 checks with
-none failed in 3,335 s of wall time and 109.0 CPU-minutes, with make gl running
-on the other six cores. Both runs are within the limit of 150 CPU-minutes, the
-2-core run within 100 minutes and the 8-core run within the aim of 30 minutes.
+A second clean-clone .ci/run of the same RTL and tests with an empty HOME,
+confined to 2 cores (taskset -c 0,1, nproc 2, two mutant workers from the
+memory pool), also passed 891 checks with none failed. It took 3,364 s of wall
+time and 109.6 CPU-minutes (100.6 user, 8.9 system), and make ci 3,270 s, with
+nothing else running for most of it. Its CPU seconds per suite were mutants
+2,909, test-top 2,075, formal 430, test-model 274, test-cut 147, test-unit-seq
+133, faultcov 94, test-unit-tap 72, test-unit-misr 62, test-unit-gold 55,
+test-unit-occ 47, test-ate-model 45, test-unit-diag 39, test-unit-sync 38,
+test-unit-ate 32, test-regs 12, coverage 5, test-mbist-model 3, lint 3 and elab
+3. Both runs are within the limit of 150 CPU-minutes, the 2-core run within 100
+minutes and the 8-core run within the aim of 30 minutes. The model suites have
+since been given one shared check runner, which changes no check.
 
 Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
 0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
@@ -353,7 +359,7 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make ci is within the specification's limit of 150 CPU-minutes: 113.9 CPU-minutes on 8 cores for this commit, and 109.0 on 2 cores for the commit before it (see Use); the 2-core figure was not taken again. Memory BIST will add tests and mutant rows, and the mutant run is still about two fifths of the total.
+- make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (113.9 and 109.6 CPU-minutes, see Use). Memory BIST will add tests and mutant rows, and the mutant run is still about two fifths of the total.
 - Shared PRPG: a system reset is asynchronous to clk_tst, so one that comes in an ATE shift can cut a tester step in the generator, and one that ends before the mux is back on clk_sys leaves the generator uncleared. Neither state is read, because every slice loads its seed and every ATE pattern clears the generator at its mask load. This is reasoned, and tested only by the system-reset cases of ate_end_slice_reset and ate_sys_reset_*, which run zero-delay and without metastability. The SDC names the reset as the one event on the clk_sys to clk_mux_tst path.
 - Shared PRPG: the proof wtn_fv_prpg takes as given that a clk_sys edge reaches the generator only with the mux's clk_sys gate enabled and a clk_tst edge only with its clk_tst gate enabled. That follows from the mux's gate latches, and no proof ties it to the mux output that clocks the generator. Its twins in wtn_prpg_chk read the enables as sampled at the generator's edge, so in simulation they tell the clocks apart by the enables, not by the edge's source.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
