@@ -550,5 +550,6 @@ def encoding_figure():
 def main(argv):
     return wtn_checks.run(checks, notes, set(argv[1:]))
 
+
 if __name__ == '__main__':
     sys.exit(main(sys.argv))

@@ -760,5 +760,6 @@ def configuration_refusals():
 def main(argv):
     return wtn_checks.run(checks, notes, set(argv[1:]))
 
+
 if __name__ == '__main__':
     sys.exit(main(sys.argv))

@@ -1605,5 +1605,6 @@ def tp_random_family():
 def main():
     return wtn_checks.run(checks, notes, cpu=True)
 
+
 if __name__ == '__main__':
     sys.exit(main())

@@ -3,13 +3,13 @@ import json
 import re
 import sys
 import tempfile
-import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
 
 import cut_netlist  # noqa: E402
+import wtn_checks  # noqa: E402
 
 NETLISTS = {'capture': cut_netlist.CAPTURE_NETLIST, 'scan': cut_netlist.SCAN_NETLIST}
 PACKAGE = ROOT / 'dv' / 'cut' / 'cut_tp_pkg.sv'
@@ -198,19 +198,7 @@ def scan_path_is_not_capture_logic():
 
 
 def main():
-    passed = failed = 0
-    for function in checks:
-        try:
-            function()
-        except Exception:
-            failed += 1
-            print(f'FAIL {function.__name__}')
-            traceback.print_exc()
-        else:
-            passed += 1
-            print(f'PASS {function.__name__}')
-    print(f'{passed} passed, {failed} failed')
-    return 1 if failed else 0
+    return wtn_checks.run(checks, [])
 
 
 if __name__ == '__main__':
