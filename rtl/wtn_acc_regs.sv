@@ -50,10 +50,11 @@ module wtn_acc_regs
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned QTIMEOUT_W = 24;
   localparam int unsigned OTP_BASE_W = 30;
-  localparam int unsigned WORD_SEL_W = $clog2(MASK_WORDS);
+  localparam int unsigned WORD_SEL_W = $clog2(MASK_WORDS > MB_ELEMENTS ? MASK_WORDS : MB_ELEMENTS);
   localparam int unsigned WORD_BYTES = DATA_W / 8;
+  localparam int unsigned MEM_SEL_W = $clog2(MB_MEMORIES);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_CFG_SESSION,
@@ -82,7 +83,12 @@ module wtn_acc_regs
     REG_ATE_MASK,
     REG_CFG_TP,
     REG_DIAG_OBS,
-    REG_ATE_TP
+    REG_ATE_TP,
+    REG_CFG_MBIST,
+    REG_MBIST_MEM,
+    REG_MBIST_MARCH,
+    REG_MBIST_ELEM,
+    REG_MBIST_STATUS
   } reg_e;
 
   typedef struct packed {
@@ -102,6 +108,10 @@ module wtn_acc_regs
   logic [NUM_CHAINS-1:0] ate_mask;
   cfg_tp_t cfg_tp;
   logic [NUM_TP-1:0] ate_tp;
+  cfg_mbist_t cfg_mbist;
+  mbist_mem_t [MB_MEMORIES-1:0] mbist_mem;
+  mbist_march_t mbist_march;
+  mbist_elem_t [MB_ELEMENTS-1:0] mbist_elem;
   logic [LEN_W-1:0] diag_row;
   logic [FAULT_W-1:0] fault;
   logic [IRQ_W-1:0] irq_enable;
@@ -137,6 +147,8 @@ module wtn_acc_regs
       ADDR_CFG_SHIFT: result.sel = REG_CFG_SHIFT;
       ADDR_CFG_TP: result.sel = REG_CFG_TP;
       ADDR_ATE_TP: result.sel = REG_ATE_TP;
+      ADDR_CFG_MBIST: result.sel = REG_CFG_MBIST;
+      ADDR_MBIST_MARCH: result.sel = REG_MBIST_MARCH;
       ADDR_DIAG_OBS: begin
         result.sel  = REG_DIAG_OBS;
         result.word = WORD_SEL_W'(DIAG_OBS_WORD);
@@ -155,12 +167,31 @@ module wtn_acc_regs
         result.word = WORD_SEL_W'(word);
       end
     end
+    for (int word = 0; word < MB_MEMORIES; word++) begin
+      if (addr == ADDR_MBIST_MEM + apb_addr_t'(WORD_BYTES * word)) begin
+        result.sel  = REG_MBIST_MEM;
+        result.word = WORD_SEL_W'(word);
+      end
+    end
+    for (int word = 0; word < MB_ELEMENTS; word++) begin
+      if (addr == ADDR_MBIST_ELEM + apb_addr_t'(WORD_BYTES * word)) begin
+        result.sel  = REG_MBIST_ELEM;
+        result.word = WORD_SEL_W'(word);
+      end
+    end
+    for (int word = 0; word < MBIST_STATUS_WORDS; word++) begin
+      if (addr == ADDR_MBIST_STATUS + apb_addr_t'(WORD_BYTES * word)) begin
+        result.sel  = REG_MBIST_STATUS;
+        result.word = WORD_SEL_W'(word);
+      end
+    end
     return result;
   endfunction
 
   function automatic logic is_read_only(input reg_e sel);
     return sel inside {REG_ID, REG_STATUS, REG_PREDICT, REG_CYCLES, REG_FAIL_MAP, REG_ERR,
-        REG_DIAG, REG_MISR_LO, REG_MISR_HI, REG_COMP_STATUS, REG_DIAG_DATA, REG_DIAG_OBS};
+        REG_DIAG, REG_MISR_LO, REG_MISR_HI, REG_COMP_STATUS, REG_DIAG_DATA, REG_DIAG_OBS,
+        REG_MBIST_STATUS};
   endfunction
 
   // DIAG_OBS is read through the capture buffer port like a DIAG_DATA word
@@ -171,7 +202,7 @@ module wtn_acc_regs
   function automatic logic is_config(input reg_e sel);
     return sel inside {REG_CFG_SESSION, REG_CFG_CAPTURE, REG_CFG_QCH, REG_CFG_QTIMEOUT,
         REG_CFG_OTP_BASE, REG_CFG_OTP, REG_CFG_DIAG, REG_CFG_SHIFT, REG_ATE_MASK, REG_CFG_TP,
-        REG_ATE_TP};
+        REG_ATE_TP, REG_CFG_MBIST, REG_MBIST_MEM, REG_MBIST_MARCH, REG_MBIST_ELEM};
   endfunction
 
   // decode of both ports
@@ -287,6 +318,23 @@ module wtn_acc_regs
       && (!net_diag_read || net_diag_waited);
   assign net_error = net_refused || (net_cmd_grant && ctrl.cmd_refused);
 
+  // memory bist results, reserved bits read 0 whatever the engine drives
+  function automatic logic [DATA_W-1:0] mbist_status_value(input logic [WORD_SEL_W-1:0] word);
+    mbist_status0_t first;
+    mbist_status2_t progress;
+    first = ctrl.mbist_status0;
+    first.reserved_31_28 = '0;
+    first.reserved_1 = 1'b0;
+    progress = ctrl.mbist_status2;
+    progress.reserved_31_28 = '0;
+    case (word)
+      WORD_SEL_W'(0): return DATA_W'(first);
+      WORD_SEL_W'(1): return ctrl.mbist_status1;
+      WORD_SEL_W'(2): return DATA_W'(progress);
+      default: return '0;
+    endcase
+  endfunction
+
   // read mux
   function automatic logic [DATA_W-1:0] read_value(input decode_t selected);
     unique case (selected.sel)
@@ -298,7 +346,7 @@ module wtn_acc_regs
       REG_CFG_OTP_BASE: return {cfg_otp_base, 2'b00};
       REG_CFG_OTP: return DATA_W'(cfg_otp);
       REG_CFG_DIAG: return DATA_W'(cfg_diag_enable);
-      REG_STATUS: return DATA_W'(ctrl.status);
+      REG_STATUS: return DATA_W'({ctrl.mbist_segs, ctrl.mbist_fail, ctrl.status});
       REG_PREDICT: return ctrl.predict;
       REG_CYCLES: return ctrl.cycles;
       REG_FAIL_MAP: return ctrl.fail_map;
@@ -317,6 +365,11 @@ module wtn_acc_regs
       REG_CFG_TP: return DATA_W'(cfg_tp);
       REG_DIAG_OBS: return diag.read_data;
       REG_ATE_TP: return ate_tp;
+      REG_CFG_MBIST: return DATA_W'(cfg_mbist);
+      REG_MBIST_MEM: return DATA_W'(mbist_mem[selected.word[MEM_SEL_W-1:0]]);
+      REG_MBIST_MARCH: return DATA_W'(mbist_march);
+      REG_MBIST_ELEM: return DATA_W'(mbist_elem[selected.word]);
+      REG_MBIST_STATUS: return mbist_status_value(selected.word);
       default: return '0;
     endcase
   endfunction
@@ -343,6 +396,10 @@ module wtn_acc_regs
   cfg_session_t session_value;
   cfg_qch_t qch_value;
   cfg_otp_t otp_value;
+  cfg_mbist_t mbist_cfg_value;
+  mbist_mem_t mem_value;
+  mbist_march_t march_value;
+  mbist_elem_t elem_value;
   logic [FAULT_W-1:0] fault_clear;
   logic [FAULT_W-1:0] fault_set;
   logic [IRQ_W-1:0] irq_clear;
@@ -357,6 +414,20 @@ module wtn_acc_regs
     qch_value.reserved_7_4 = '0;
     otp_value = cfg_otp_t'(write_data[$bits(cfg_otp_t)-1:0]);
     otp_value.reserved_7_4 = '0;
+    mbist_cfg_value = cfg_mbist_t'(write_data);
+    mbist_cfg_value.reserved_31_20 = '0;
+    mbist_cfg_value.reserved_7_5 = '0;
+    mem_value = mbist_mem_t'(write_data);
+    mem_value.reserved_31_30 = '0;
+    mem_value.reserved_27_26 = '0;
+    mem_value.reserved_23_22 = '0;
+    mem_value.reserved_15_13 = '0;
+    march_value = mbist_march_t'(write_data);
+    march_value.reserved_31_5 = '0;
+    elem_value = mbist_elem_t'(write_data);
+    elem_value.reserved_31_16 = '0;
+    elem_value.reserved_7 = 1'b0;
+    elem_value.reserved_3_1 = '0;
   end
 
   // a hardware set wins over a write-1-to-clear in the same cycle
@@ -388,6 +459,10 @@ module wtn_acc_regs
       ate_mask <= '0;
       cfg_tp <= CFG_TP_RESET;
       ate_tp <= '0;
+      cfg_mbist <= CFG_MBIST_RESET;
+      mbist_mem <= {MB_MEMORIES{MBIST_MEM_RESET}};
+      mbist_march <= MBIST_MARCH_RESET;
+      mbist_elem <= MBIST_ELEM_RESET;
       diag_row <= '0;
       irq_enable <= '0;
       fault <= '0;
@@ -406,6 +481,10 @@ module wtn_acc_regs
           REG_ATE_MASK: ate_mask[DATA_W*write_decode.word+:DATA_W] <= write_data;
           REG_CFG_TP: cfg_tp <= cfg_tp_t'(write_data[$bits(cfg_tp_t)-1:0]);
           REG_ATE_TP: ate_tp <= write_data;
+          REG_CFG_MBIST: cfg_mbist <= mbist_cfg_value;
+          REG_MBIST_MEM: mbist_mem[write_decode.word[MEM_SEL_W-1:0]] <= mem_value;
+          REG_MBIST_MARCH: mbist_march <= march_value;
+          REG_MBIST_ELEM: mbist_elem[write_decode.word] <= elem_value;
           REG_DIAG_ROW: diag_row <= write_data[LEN_W-1:0];
           REG_IRQ_EN: irq_enable <= write_data[IRQ_W-1:0];
           default: ;
@@ -427,7 +506,8 @@ module wtn_acc_regs
           diag_enable: cfg_diag_enable,
           ate_mask: ate_mask,
           tp: cfg_tp,
-          ate_tp: ate_tp
+          ate_tp: ate_tp,
+          mbist: '{cfg: cfg_mbist, mem: mbist_mem, march: mbist_march, elem: mbist_elem}
       };
 
   assign fault_det = fault[FAULT_DET_BIT];

@@ -35,6 +35,13 @@ interface wtn_ctrl_if;
   // ate session state
   comp_status_t comp_status;
 
+  // memory bist results, and STATUS.MBIST_SEGS of the current configuration
+  logic mbist_fail;
+  mbist_status0_t mbist_status0;
+  logic [MB_DATA_W-1:0] mbist_status1;
+  mbist_status2_t mbist_status2;
+  logic [5:0] mbist_segs;
+
   modport acc(
       output cfg,
       output cmd_valid,
@@ -54,7 +61,12 @@ interface wtn_ctrl_if;
       output ate_request,
       output ate_cfg,
       output jtag_reset,
-      input comp_status
+      input comp_status,
+      input mbist_fail,
+      input mbist_status0,
+      input mbist_status1,
+      input mbist_status2,
+      input mbist_segs
   );
 
   modport seq(
@@ -75,10 +87,19 @@ interface wtn_ctrl_if;
       input ate_request,
       input ate_cfg,
       input jtag_reset,
-      output comp_status
+      output comp_status,
+      output mbist_segs
   );
 
   modport cfg_rd(input cfg);
+
+  modport mbist(
+      input cfg,
+      output mbist_fail,
+      output mbist_status0,
+      output mbist_status1,
+      output mbist_status2
+  );
 
   modport misr(output misr_value);
 

@@ -59,11 +59,20 @@ module wtn_net
     ENGINE_ANSWER
   } engine_e;
 
+  localparam apb_addr_t MBIST_CFG_LAST =
+      ADDR_MBIST_ELEM + apb_addr_t'(WORD_BYTES * (MB_ELEMENTS - 1));
+  localparam apb_addr_t MBIST_STATUS_LAST =
+      ADDR_MBIST_STATUS + apb_addr_t'(WORD_BYTES * (MBIST_STATUS_WORDS - 1));
+
   // segment address ranges, in SIB order
   function automatic logic in_segment(input logic [SLOT_W-1:0] slot, input apb_addr_t addr);
     unique case (slot)
-      2'd0: return addr >= ADDR_CFG_SESSION && addr <= ADDR_CMD;
-      2'd1: return addr >= ADDR_STATUS && addr <= ADDR_COMP_STATUS;
+      2'd0:
+      return (addr >= ADDR_CFG_SESSION && addr <= ADDR_CMD)
+          || (addr >= ADDR_CFG_MBIST && addr <= MBIST_CFG_LAST);
+      2'd1:
+      return (addr >= ADDR_STATUS && addr <= ADDR_COMP_STATUS)
+          || (addr >= ADDR_MBIST_STATUS && addr <= MBIST_STATUS_LAST);
       2'd2:
       return addr == ADDR_DIAG || addr == ADDR_DIAG_ROW || addr == ADDR_DIAG_OBS
           || (addr >= ADDR_DIAG_DATA

@@ -20,6 +20,8 @@ interface wtn_occ_if;
   // group g's gate is enabled for a capture-train pulse at the clk_sys edge that ends
   // this cycle (lbist and ate capture windows)
   logic [NUM_GROUPS-1:0] capture_pulse;
+  // capture_pulse one cycle ahead
+  logic [NUM_GROUPS-1:0] capture_early;
   // clk_tst domain, from the framer: every group pulses at the next tester edge
   logic tst_shift;
 
@@ -45,10 +47,13 @@ interface wtn_occ_if;
       output on_sys,
       output tst_open,
       output capture_pulse,
+      output capture_early,
       input tst_shift
   );
 
   modport misr(input capture_pulse);
+
+  modport mbist(input capture_pulse, input capture_early);
 
   modport ate(output tst_shift);
 

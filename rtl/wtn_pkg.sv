@@ -15,6 +15,14 @@ package wtn_pkg;
   // test points: control point k forced by dom_tp_en[k], observation point k in group k / 8
   localparam int unsigned NUM_TP = 32;
   localparam int unsigned TP_PER_GROUP = NUM_TP / NUM_GROUPS;
+  // memory bist: memories on the test bus, march elements and operations, bus widths
+  localparam int unsigned MB_MEMORIES = 4;
+  localparam int unsigned MB_ELEMENTS = 8;
+  localparam int unsigned MB_OPS = 4;
+  localparam int unsigned MB_ADDR_W = 12;
+  localparam int unsigned MB_DATA_W = 32;
+  localparam int unsigned MB_WORDS_W = MB_ADDR_W + 1;
+  localparam int unsigned MB_MAX_SEGMENTS = 32;
 
   localparam int unsigned LEN_W = 8;
   localparam int unsigned SLICE_W = $clog2(MAX_SLICES);
@@ -96,6 +104,12 @@ package wtn_pkg;
   localparam apb_addr_t ADDR_DIAG_OBS = 12'h074;
   localparam apb_addr_t ADDR_ATE_MASK = 12'h080;
   localparam apb_addr_t ADDR_ATE_TP = 12'h094;
+  localparam apb_addr_t ADDR_CFG_MBIST = 12'h0A0;
+  localparam apb_addr_t ADDR_MBIST_MEM = 12'h0A4;
+  localparam apb_addr_t ADDR_MBIST_MARCH = 12'h0B4;
+  localparam apb_addr_t ADDR_MBIST_ELEM = 12'h0B8;
+  localparam apb_addr_t ADDR_MBIST_STATUS = 12'h0D8;
+  localparam int unsigned MBIST_STATUS_WORDS = 3;
   localparam int unsigned MASK_WORDS = NUM_CHAINS / 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5754_4E01;
@@ -201,6 +215,80 @@ package wtn_pkg;
 
   typedef struct packed {logic enable;} cfg_tp_t;
 
+  // memory bist
+  typedef enum logic [1:0] {
+    MB_R0 = 2'd0,
+    MB_R1 = 2'd1,
+    MB_W0 = 2'd2,
+    MB_W1 = 2'd3
+  } mb_op_e;
+
+  typedef struct packed {
+    logic [11:0] reserved_31_20;
+    logic [MB_WORDS_W-1:0] seg_words;
+    logic [2:0] reserved_7_5;
+    logic stop_on_fail;
+    logic [MB_MEMORIES-1:0] enable;
+  } cfg_mbist_t;
+
+  typedef struct packed {
+    logic [1:0] reserved_31_30;
+    logic [1:0] group;
+    logic [1:0] reserved_27_26;
+    logic [1:0] latency;
+    logic [1:0] reserved_23_22;
+    logic [5:0] width;
+    logic [2:0] reserved_15_13;
+    logic [MB_WORDS_W-1:0] words;
+  } mbist_mem_t;
+
+  typedef struct packed {
+    logic [26:0] reserved_31_5;
+    logic background;
+    logic [3:0] elements;
+  } mbist_march_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_31_16;
+    logic [MB_OPS-1:0][1:0] codes;
+    logic reserved_7;
+    logic [2:0] ops;
+    logic [2:0] reserved_3_1;
+    logic order;
+  } mbist_elem_t;
+
+  typedef struct packed {
+    cfg_mbist_t cfg;
+    mbist_mem_t [MB_MEMORIES-1:0] mem;
+    mbist_march_t march;
+    mbist_elem_t [MB_ELEMENTS-1:0] elem;
+  } cfg_mb_t;
+
+  // first failure and progress, as in MBIST_STATUS0 and MBIST_STATUS2
+  typedef struct packed {
+    logic [MB_ADDR_W-1:0] address;
+    logic [1:0] operation;
+    logic [3:0] step;
+    logic [1:0] memory;
+    logic address_test;
+  } mb_position_t;
+
+  typedef struct packed {
+    logic [3:0] reserved_31_28;
+    logic [SLICE_W-1:0] slice;
+    mb_position_t position;
+    logic reserved_1;
+    logic valid;
+  } mbist_status0_t;
+
+  typedef struct packed {
+    logic [3:0] reserved_31_28;
+    logic [SLICE_W-1:0] segment;
+    mb_position_t position;
+    logic complete;
+    logic issued;
+  } mbist_status2_t;
+
   typedef struct packed {
     logic wake_abort;
     logic [6:0] reserved_30_24;
@@ -228,6 +316,7 @@ package wtn_pkg;
     logic [NUM_CHAINS-1:0] ate_mask;
     cfg_tp_t tp;
     logic [NUM_TP-1:0] ate_tp;
+    cfg_mb_t mbist;
   } cfg_t;
 
   localparam cfg_session_t CFG_SESSION_RESET = '{
@@ -247,6 +336,29 @@ package wtn_pkg;
   };
   localparam cfg_shift_t CFG_SHIFT_RESET = '{phase: '0};
   localparam cfg_tp_t CFG_TP_RESET = '{enable: 1'b0};
+  localparam cfg_mbist_t CFG_MBIST_RESET = '{
+      reserved_31_20: '0,
+      seg_words: 13'd512,
+      reserved_7_5: '0,
+      stop_on_fail: 1'b0,
+      enable: '0
+  };
+  localparam mbist_mem_t MBIST_MEM_RESET = '{
+      reserved_31_30: '0,
+      group: 2'd0,
+      reserved_27_26: '0,
+      latency: 2'd1,
+      reserved_23_22: '0,
+      width: 6'd32,
+      reserved_15_13: '0,
+      words: 13'd4096
+  };
+  localparam mbist_march_t MBIST_MARCH_RESET = '{reserved_31_5: '0, background: 1'b0, elements: 4'd6};
+  // march c-: up(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) up(r0)
+  localparam logic [MB_ELEMENTS-1:0][31:0] MBIST_ELEM_RESET = {
+    32'h0000_0000, 32'h0000_0000, 32'h0000_0010, 32'h0000_0921,
+    32'h0000_0C21, 32'h0000_0920, 32'h0000_0C20, 32'h0000_0210
+  };
   localparam cfg_qch_t CFG_QCH_RESET = '{
       wake_abort: 1'b0,
       reserved_30_24: '0,

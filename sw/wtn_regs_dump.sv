@@ -146,6 +146,40 @@ module wtn_regs_dump;
     @(negedge clk);
   endtask
 
+  // a register read with every bit of its source set
+  task automatic readable(string name, apb_addr_t addr);
+    logic [DATA_W-1:0] value;
+    access (1'b0, addr, '0, value);
+    entry({name, "_READABLE"}, value);
+  endtask
+
+  // a write that the register file must refuse, leaving the register as it was
+  task automatic refused(string name, apb_addr_t addr);
+    logic [DATA_W-1:0] prior;
+    logic [DATA_W-1:0] later;
+    access (1'b0, addr, '0, prior);
+    @(negedge clk);
+    access_valid = 1'b1;
+    access_write = 1'b1;
+    access_addr  = addr;
+    access_wdata = ~prior;
+    access_strb  = 4'hF;
+    #1;
+    if (!access_ready || !access_error) $fatal(1, "%s write not refused", name);
+    @(negedge clk);
+    access_valid = 1'b0;
+    access (1'b0, addr, '0, later);
+    if (later != prior) $fatal(1, "%s changed by a refused write", name);
+  endtask
+
+  // one value for registers of one layout, so the header holds it once
+  task automatic same_value(string name, logic [DATA_W-1:0] values[$]);
+    foreach (values[n]) begin
+      if (values[n] != values[0]) $fatal(1, "%s differs between registers", name);
+    end
+    entry(name, values[0]);
+  endtask
+
   // bit of a sticky register that one event sets
   task automatic event_bit(string name, apb_addr_t addr, int event_index);
     logic [DATA_W-1:0] value;
@@ -168,7 +202,14 @@ module wtn_regs_dump;
   status_t status;
   err_t err;
   diag_t diag;
+  cfg_mbist_t mbist_cfg;
+  mbist_mem_t mbist_mem;
+  mbist_march_t mbist_march;
+  mbist_elem_t mbist_elem;
+  mbist_status0_t first;
+  mbist_status2_t progress;
   logic [DATA_W-1:0] row_mask;
+  logic [DATA_W-1:0] values[$];
 
   initial begin
     string path;
@@ -191,6 +232,11 @@ module wtn_regs_dump;
     ctrl.fail_map = '0;
     ctrl.misr_value = '0;
     ctrl.comp_status = '0;
+    ctrl.mbist_fail = 1'b0;
+    ctrl.mbist_segs = '0;
+    ctrl.mbist_status0 = '0;
+    ctrl.mbist_status1 = '0;
+    ctrl.mbist_status2 = '0;
     diag_if.result = '0;
     diag_if.read_data = '0;
     {ctrl.ev_done, ctrl.ev_err, diag_if.ev_diag, ctrl.ev_fault_det, ctrl.ev_fault_inf} = '0;
@@ -226,8 +272,23 @@ module wtn_regs_dump;
       entry($sformatf("REG_DIAG_DATA%0d", word), FIELD_W'(ADDR_DIAG_DATA) + FIELD_W'(4 * word));
       entry($sformatf("REG_ATE_MASK%0d", word), FIELD_W'(ADDR_ATE_MASK) + FIELD_W'(4 * word));
     end
+    entry("REG_CFG_MBIST", FIELD_W'(ADDR_CFG_MBIST));
+    for (int memory = 0; memory < MB_MEMORIES; memory++) begin
+      entry($sformatf("REG_MBIST_MEM%0d", memory), FIELD_W'(ADDR_MBIST_MEM) + FIELD_W'(4 * memory));
+    end
+    entry("REG_MBIST_MARCH", FIELD_W'(ADDR_MBIST_MARCH));
+    for (int element = 0; element < MB_ELEMENTS; element++) begin
+      entry($sformatf("REG_MBIST_ELEM%0d", element),
+            FIELD_W'(ADDR_MBIST_ELEM) + FIELD_W'(4 * element));
+    end
+    for (int word = 0; word < MBIST_STATUS_WORDS; word++) begin
+      entry($sformatf("REG_MBIST_STATUS%0d", word),
+            FIELD_W'(ADDR_MBIST_STATUS) + FIELD_W'(4 * word));
+    end
     entry("DIAG_DATA_WORDS", FIELD_W'(NUM_CHAINS / DATA_W));
     entry("ATE_MASK_WORDS", FIELD_W'(MASK_WORDS));
+    entry("MBIST_MEMORIES", FIELD_W'(MB_MEMORIES));
+    entry("MBIST_ELEMENTS", FIELD_W'(MB_ELEMENTS));
     entry("ID_VALUE", ID_VALUE);
 
     // fields of the package structs
@@ -387,6 +448,99 @@ module wtn_regs_dump;
     diag.pattern = '1;
     field("DIAG_PATTERN", FIELD_W'(diag));
 
+    mbist_cfg = '0;
+    mbist_cfg.enable = '1;
+    field("CFG_MBIST_EN", FIELD_W'(mbist_cfg));
+    mbist_cfg = '0;
+    mbist_cfg.stop_on_fail = '1;
+    field("CFG_MBIST_STOP_ON_FAIL", FIELD_W'(mbist_cfg));
+    mbist_cfg = '0;
+    mbist_cfg.seg_words = '1;
+    field("CFG_MBIST_SEG_WORDS", FIELD_W'(mbist_cfg));
+
+    mbist_mem = '0;
+    mbist_mem.words = '1;
+    field("MBIST_MEM_WORDS", FIELD_W'(mbist_mem));
+    mbist_mem = '0;
+    mbist_mem.width = '1;
+    field("MBIST_MEM_WIDTH", FIELD_W'(mbist_mem));
+    mbist_mem = '0;
+    mbist_mem.latency = '1;
+    field("MBIST_MEM_LATENCY", FIELD_W'(mbist_mem));
+    mbist_mem = '0;
+    mbist_mem.group = '1;
+    field("MBIST_MEM_GROUP", FIELD_W'(mbist_mem));
+
+    mbist_march = '0;
+    mbist_march.elements = '1;
+    field("MBIST_MARCH_ELEMENTS", FIELD_W'(mbist_march));
+    mbist_march = '0;
+    mbist_march.background = '1;
+    field("MBIST_MARCH_BACKGROUND", FIELD_W'(mbist_march));
+
+    mbist_elem = '0;
+    mbist_elem.order = '1;
+    field("MBIST_ELEM_ORDER", FIELD_W'(mbist_elem));
+    mbist_elem = '0;
+    mbist_elem.ops = '1;
+    field("MBIST_ELEM_OPS", FIELD_W'(mbist_elem));
+    for (int operation = 0; operation < MB_OPS; operation++) begin
+      mbist_elem = '0;
+      mbist_elem.codes[operation] = '1;
+      field($sformatf("MBIST_ELEM_OP%0d", operation), FIELD_W'(mbist_elem));
+    end
+    entry("MBIST_OP_R0", FIELD_W'(MB_R0));
+    entry("MBIST_OP_R1", FIELD_W'(MB_R1));
+    entry("MBIST_OP_W0", FIELD_W'(MB_W0));
+    entry("MBIST_OP_W1", FIELD_W'(MB_W1));
+
+    first = '0;
+    first.valid = '1;
+    field("MBIST_STATUS0_VALID", FIELD_W'(first));
+    first = '0;
+    first.position.address_test = '1;
+    field("MBIST_STATUS0_ADDR_TEST", FIELD_W'(first));
+    first = '0;
+    first.position.memory = '1;
+    field("MBIST_STATUS0_MEMORY", FIELD_W'(first));
+    first = '0;
+    first.position.step = '1;
+    field("MBIST_STATUS0_STEP", FIELD_W'(first));
+    first = '0;
+    first.position.operation = '1;
+    field("MBIST_STATUS0_OPERATION", FIELD_W'(first));
+    first = '0;
+    first.position.address = '1;
+    field("MBIST_STATUS0_ADDRESS", FIELD_W'(first));
+    first = '0;
+    first.slice = '1;
+    field("MBIST_STATUS0_SLICE", FIELD_W'(first));
+
+    progress = '0;
+    progress.issued = '1;
+    field("MBIST_STATUS2_ISSUED", FIELD_W'(progress));
+    progress = '0;
+    progress.complete = '1;
+    field("MBIST_STATUS2_COMPLETE", FIELD_W'(progress));
+    progress = '0;
+    progress.position.address_test = '1;
+    field("MBIST_STATUS2_ADDR_TEST", FIELD_W'(progress));
+    progress = '0;
+    progress.position.memory = '1;
+    field("MBIST_STATUS2_MEMORY", FIELD_W'(progress));
+    progress = '0;
+    progress.position.step = '1;
+    field("MBIST_STATUS2_STEP", FIELD_W'(progress));
+    progress = '0;
+    progress.position.operation = '1;
+    field("MBIST_STATUS2_OPERATION", FIELD_W'(progress));
+    progress = '0;
+    progress.position.address = '1;
+    field("MBIST_STATUS2_ADDRESS", FIELD_W'(progress));
+    progress = '0;
+    progress.segment = '1;
+    field("MBIST_STATUS2_SEGMENT", FIELD_W'(progress));
+
     // behaviour of the register file itself
     repeat (2) @(negedge clk);
     rst = 1'b0;
@@ -419,6 +573,84 @@ module wtn_regs_dump;
     access (1'b0, ADDR_ATE_TP, '0, row_mask);
     if (row_mask != ctrl.cfg.ate_tp) $fatal(1, "ATE_TP differs from cfg.ate_tp");
     diag_obs_read();
+
+    // memory bist configuration
+    reset_value("CFG_MBIST", ADDR_CFG_MBIST);
+    values = {};
+    for (int memory = 0; memory < MB_MEMORIES; memory++) begin
+      access (1'b0, ADDR_MBIST_MEM + apb_addr_t'(4 * memory), '0, row_mask);
+      values.push_back(row_mask);
+    end
+    same_value("MBIST_MEM_RESET", values);
+    reset_value("MBIST_MARCH", ADDR_MBIST_MARCH);
+    for (int element = 0; element < MB_ELEMENTS; element++) begin
+      reset_value($sformatf("MBIST_ELEM%0d", element), ADDR_MBIST_ELEM + apb_addr_t'(4 * element));
+    end
+
+    // each word written alone, so a decode that reaches a neighbour shows in cfg.mbist
+    writable("CFG_MBIST", ADDR_CFG_MBIST);
+    access (1'b0, ADDR_CFG_MBIST, '0, row_mask);
+    if (row_mask != DATA_W'(ctrl.cfg.mbist.cfg)) $fatal(1, "CFG_MBIST differs from cfg.mbist");
+    values = {};
+    for (int memory = 0; memory < MB_MEMORIES; memory++) begin
+      access (1'b1, ADDR_MBIST_MEM + apb_addr_t'(4 * memory), '1, row_mask);
+      access (1'b0, ADDR_MBIST_MEM + apb_addr_t'(4 * memory), '0, row_mask);
+      values.push_back(row_mask);
+      if (row_mask != DATA_W'(ctrl.cfg.mbist.mem[memory]))
+        $fatal(1, "MBIST_MEM%0d differs from cfg.mbist", memory);
+      for (int other = memory + 1; other < MB_MEMORIES; other++) begin
+        if (ctrl.cfg.mbist.mem[other] != MBIST_MEM_RESET)
+          $fatal(1, "MBIST_MEM%0d write reached MBIST_MEM%0d", memory, other);
+      end
+    end
+    same_value("MBIST_MEM_WRITABLE", values);
+    writable("MBIST_MARCH", ADDR_MBIST_MARCH);
+    access (1'b0, ADDR_MBIST_MARCH, '0, row_mask);
+    if (row_mask != DATA_W'(ctrl.cfg.mbist.march)) $fatal(1, "MBIST_MARCH differs from cfg.mbist");
+    values = {};
+    for (int element = 0; element < MB_ELEMENTS; element++) begin
+      access (1'b1, ADDR_MBIST_ELEM + apb_addr_t'(4 * element), '1, row_mask);
+      access (1'b0, ADDR_MBIST_ELEM + apb_addr_t'(4 * element), '0, row_mask);
+      values.push_back(row_mask);
+      if (row_mask != DATA_W'(ctrl.cfg.mbist.elem[element]))
+        $fatal(1, "MBIST_ELEM%0d differs from cfg.mbist", element);
+      for (int other = element + 1; other < MB_ELEMENTS; other++) begin
+        if (ctrl.cfg.mbist.elem[other] != mbist_elem_t'(MBIST_ELEM_RESET[other]))
+          $fatal(1, "MBIST_ELEM%0d write reached MBIST_ELEM%0d", element, other);
+      end
+    end
+    same_value("MBIST_ELEM_WRITABLE", values);
+
+    // configuration locked by a session, results readable meanwhile
+    ctrl.status.busy = 1'b1;
+    refused("CFG_MBIST", ADDR_CFG_MBIST);
+    refused("MBIST_MEM3", ADDR_MBIST_MEM + apb_addr_t'(4 * (MB_MEMORIES - 1)));
+    refused("MBIST_MARCH", ADDR_MBIST_MARCH);
+    refused("MBIST_ELEM7", ADDR_MBIST_ELEM + apb_addr_t'(4 * (MB_ELEMENTS - 1)));
+    ctrl.mbist_status0 = '1;
+    ctrl.mbist_status1 = '1;
+    ctrl.mbist_status2 = '1;
+    readable("MBIST_STATUS0", ADDR_MBIST_STATUS);
+    readable("MBIST_STATUS1", ADDR_MBIST_STATUS + apb_addr_t'(4));
+    readable("MBIST_STATUS2", ADDR_MBIST_STATUS + apb_addr_t'(8));
+    ctrl.status.busy = 1'b0;
+    for (int word = 0; word < MBIST_STATUS_WORDS; word++) begin
+      refused($sformatf("MBIST_STATUS%0d", word), ADDR_MBIST_STATUS + apb_addr_t'(4 * word));
+    end
+    ctrl.mbist_status0 = '0;
+    ctrl.mbist_status1 = '0;
+    ctrl.mbist_status2 = '0;
+
+    // STATUS bits of the memory test, from the register read
+    ctrl.mbist_fail = 1'b1;
+    access (1'b0, ADDR_STATUS, '0, row_mask);
+    field("STATUS_MBIST_FAIL", row_mask);
+    ctrl.mbist_fail = 1'b0;
+    ctrl.mbist_segs = '1;
+    access (1'b0, ADDR_STATUS, '0, row_mask);
+    field("STATUS_MBIST_SEGS", row_mask);
+    ctrl.mbist_segs = '0;
+
     writable("IRQ_EN", ADDR_IRQ_EN);
     writable("DIAG_ROW", ADDR_DIAG_ROW);
     access (1'b0, ADDR_DIAG_ROW, '0, row_mask);

@@ -174,3 +174,39 @@ set_false_path -from [get_clocks clk_mux_sys] -through $dom_inputs \
     -fall_to [get_clocks clk_sys]
 set_false_path -from [get_clocks clk_mux_sys_fall] -through $dom_inputs \
     -rise_to [get_clocks clk_sys]
+
+# memory test bus
+# The selected memory is clocked by dom_clk[GROUP], on the falling-phase clock for the shift pulses
+# of a falling-phase group and on the rising-phase clock otherwise. GROUP and PHASE are register
+# fields, so the bus is timed against both clocks at every dom_clk port. wtn_mbist launches the bus
+# from a rising and a falling register set and samples dom_mb_rdata on both edges of clk_sys.
+set mb_outputs [get_ports {dom_mb_sel* dom_mb_addr* dom_mb_wdata* dom_mb_we dom_mb_re}]
+set mb_inputs [get_ports {dom_mb_rdata*}]
+
+for {set group 0} {$group < 4} {incr group} {
+  set reference [list -reference_pin [get_ports "dom_clk\[$group\]"]]
+  port_delays clk_mux_sys $sys_period $mb_inputs $mb_outputs $reference
+  port_delays clk_mux_sys_fall $sys_period $mb_inputs $mb_outputs $reference
+}
+
+# A falling-phase shift pulse and a capture pulse of the same group are at least two and a half
+# periods apart in either order, because whole periods without a pulse separate the two kinds.
+# The bus and read-data paths from one kind to the other therefore get two and a half periods in
+# place of the half period that the edges imply. They are real paths, so they are not declared
+# false. The hold checks stay at the default edges.
+set_multicycle_path 3 -setup -fall_from [get_clocks clk_sys] -through $mb_outputs \
+    -to [get_clocks clk_mux_sys]
+set_multicycle_path 2 -hold -fall_from [get_clocks clk_sys] -through $mb_outputs \
+    -to [get_clocks clk_mux_sys]
+set_multicycle_path 3 -setup -rise_from [get_clocks clk_sys] -through $mb_outputs \
+    -to [get_clocks clk_mux_sys_fall]
+set_multicycle_path 2 -hold -rise_from [get_clocks clk_sys] -through $mb_outputs \
+    -to [get_clocks clk_mux_sys_fall]
+set_multicycle_path 3 -setup -from [get_clocks clk_mux_sys] -through $mb_inputs \
+    -fall_to [get_clocks clk_sys]
+set_multicycle_path 2 -hold -from [get_clocks clk_mux_sys] -through $mb_inputs \
+    -fall_to [get_clocks clk_sys]
+set_multicycle_path 3 -setup -from [get_clocks clk_mux_sys_fall] -through $mb_inputs \
+    -rise_to [get_clocks clk_sys]
+set_multicycle_path 2 -hold -from [get_clocks clk_mux_sys_fall] -through $mb_inputs \
+    -rise_to [get_clocks clk_sys]

@@ -127,6 +127,17 @@ module wtn_acc_chk
       complete && pwrite && (paddr == ADDR_CFG_TP || paddr == ADDR_ATE_TP)
       && (busy || diag_pending || cmd_valid) |-> pslverr);
 
+  // memory bist configuration follows the CFG_* rules, its results are read-only
+  a_mbist_write_locked :
+  assert property (@(posedge clk) disable iff (rst)
+      complete && pwrite && paddr >= ADDR_CFG_MBIST && paddr < ADDR_MBIST_STATUS
+      && (busy || diag_pending || cmd_valid) |-> pslverr);
+
+  a_mbist_status_read_only :
+  assert property (@(posedge clk) disable iff (rst)
+      complete && pwrite && paddr >= ADDR_MBIST_STATUS
+      && paddr < ADDR_MBIST_STATUS + apb_addr_t'(4 * MBIST_STATUS_WORDS) |-> pslverr);
+
   a_slverr_on_completion :
   assert property (@(posedge clk) disable iff (rst) pslverr |-> complete);
 

@@ -113,8 +113,10 @@ module wtn_net_chk
 
   a_range :
   assert property (@(posedge clk) disable iff (rst)
-      net_valid |-> (slot == 2'd0 && word_addr >= 32'h004 && word_addr <= 32'h020)
-      || (slot == 2'd1 && word_addr >= 32'h024 && word_addr <= 32'h054)
+      net_valid |-> (slot == 2'd0 && ((word_addr >= 32'h004 && word_addr <= 32'h020)
+      || (word_addr >= 32'h0A0 && word_addr <= 32'h0D4)))
+      || (slot == 2'd1 && ((word_addr >= 32'h024 && word_addr <= 32'h054)
+      || (word_addr >= 32'h0D8 && word_addr <= 32'h0E0)))
       || (slot == 2'd2 && (word_addr == 32'h044 || word_addr == 32'h048 || word_addr == 32'h074
       || (word_addr >= 32'h060 && word_addr <= 32'h070)))
       || (slot == 2'd3 && (word_addr == 32'h008 || word_addr == 32'h058 || word_addr == 32'h05C
