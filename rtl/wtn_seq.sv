@@ -13,6 +13,7 @@ module wtn_seq
     wtn_xctl_if.seq xctl,
     wtn_ate_if.seq  ate,
     wtn_diag_if.seq diag,
+    wtn_mbist_if.seq mbist,
 
     output logic dom_se
 );
@@ -48,6 +49,7 @@ module wtn_seq
   logic [SLICE_W-1:0] run_first;
   logic [COUNT_W-1:0] check_predict;
   logic [SLICES_W-1:0] check_slices;
+  logic [SLICE_W-1:0] check_segment;
   logic ate_accept;
   logic ate_refuse;
   logic ate_k_small;
@@ -134,6 +136,15 @@ module wtn_seq
   logic [COUNT_W-1:0] end_predict;
   logic [COUNT_W-1:0] stop_predict;
 
+  // memory bist
+  logic mbist_fail_now;
+  logic mbist_stop_now;
+  logic abort_go_next;
+  logic load_exit_ahead;
+  logic shift_ahead;
+  logic exit_ahead;
+  logic exit_given;
+
   wtn_seq_cmd u_cmd (
       .clk(clk),
       .rst(rst),
@@ -149,6 +160,7 @@ module wtn_seq
       .otp(ctrl.cfg.otp),
       .diag_enable(ctrl.cfg.diag_enable),
       .tp(ctrl.cfg.tp),
+      .mbist(ctrl.cfg.mbist),
       .ate_request(ctrl.ate_request),
       .ate_cfg(ctrl.ate_cfg),
       .busy(busy),
@@ -167,6 +179,8 @@ module wtn_seq
       .first_slice(run_first),
       .run_predict(check_predict),
       .run_slices(check_slices),
+      .run_segment(check_segment),
+      .mbist_segs(ctrl.mbist_segs),
       .ate_accept(ate_accept),
       .ate_refuse(ate_refuse),
       .ate_k_small(ate_k_small),
@@ -244,6 +258,9 @@ module wtn_seq
       || ((state == SEQ_QUIESCE) && qch.deny_end);
   assign fail_now = misr.final_done && misr.final_fail && busy;
   assign stop_now = fail_now && ctrl.cfg.session.stop_on_fail && pre_exit && !x0_now;
+  assign mbist_fail_now = mbist.fail && busy;
+  // the engine asks only in keyon sessions, and the request ends the slice in whose span it came
+  assign mbist_stop_now = mbist.stop_request && keyon_session && pre_exit && !x0_now;
   assign end_predict = cycles + COUNT_W'(K_EXIT_FIXED + 1) + COUNT_W'(ctrl.cfg.qch.reset_hold);
   assign stop_predict = cycles + COUNT_W'(K_EXIT_FIXED + 2) + COUNT_W'(ctrl.cfg.qch.reset_hold);
   assign session_done = end_unowned || (((state == SEQ_QUIESCE) || (state == SEQ_EXIT)) && qch.finish);
@@ -411,7 +428,7 @@ module wtn_seq
       end
       if (qch.watchdog && pre_exit) abort_pending <= 1'b1;
       if (abort_trigger && pre_exit && !x0_now && !ate_finished) abort_go <= 1'b1;
-      if (stop_now) stop_pending <= 1'b1;
+      if (stop_now || mbist_stop_now) stop_pending <= 1'b1;
 
       // scan enable follows the cycle's phase
       scan_enable <= 1'b0;
@@ -534,7 +551,16 @@ module wtn_seq
         fail <= 1'b1;
         fail_map[slice_index] <= 1'b1;
       end
-      if (stop_now) predict <= stop_predict;
+      if (mbist_fail_now) begin
+        fail <= 1'b1;
+        fail_map[mbist.fail_slice] <= 1'b1;
+      end
+      // a memory stop can be pending from any cycle of the slice, so it is applied at the
+      // boundary's last step, where a logic stop is taken
+      if (stop_now || ((state == SEQ_BOUNDARY) && (step == BOUNDARY_LAST_STEP)
+          && (stop_pending || mbist_stop_now) && !x0_now)) begin
+        predict <= stop_predict;
+      end
       if (x0_now && !natural_end && !ate_session) predict <= end_predict;
       if (otp_error_now && err_free) err <= '{slice: gold.err_slice, code: ERR_OTP};
       if (otp_stop && err_free) err <= '{slice: next_slice, code: ERR_OTP};
@@ -544,8 +570,8 @@ module wtn_seq
       if ((state == SEQ_EXIT) && qch.finish) begin
         done <= 1'b1;
         if (!diag_session) begin
-          pass <= completed && !aborted && !fail && !fail_now && (err.code == ERR_NONE)
-              && !qch.watchdog;
+          pass <= completed && !aborted && !fail && !fail_now && !mbist_fail_now
+              && (err.code == ERR_NONE) && !qch.watchdog;
         end
       end
       // every ate end but the framer's own is an abort
@@ -568,7 +594,7 @@ module wtn_seq
         || qch.watchdog || ate_watchdog
         || (keyon_session && (((state == SEQ_QUIESCE) && qch.denied)
         || (fetch_failed && !abort_request) || otp_stop));
-    ctrl.ev_fault_det = fail_now;
+    ctrl.ev_fault_det = fail_now || mbist_fail_now;
   end
 
   always_comb begin
@@ -665,10 +691,62 @@ module wtn_seq
   assign diag.session_complete = diag_session && session_done && completed && !aborted;
   assign diag.session_invalid = diag_session && session_done && !(completed && !aborted);
 
+  // memory bist
+  // The boundary look-ahead takes the record state up to two edges before the load. The
+  // prefetch budget has the record in well before that, and the bound checker asserts it.
+  assign abort_go_next = abort_go || (abort_trigger && pre_exit && !x0_now && !ate_finished);
+  assign load_exit_ahead = (remaining == '0) || stop_pending || stop_now || mbist_stop_now
+      || !record_good;
+
+  // occ.shift of the next cycle
+  always_comb begin
+    shift_ahead = 1'b0;
+    if (!x0_now && !abort_go_next && !ate_session) begin
+      case (state)
+        SEQ_ENTER: shift_ahead = (step == ENTER_LAST_STEP) && !load_exit_ahead;
+        SEQ_BOUNDARY: shift_ahead = (step == BOUNDARY_LAST_STEP) && !load_exit_ahead;
+        SEQ_LOAD, SEQ_SHIFT: shift_ahead = !last_shift;
+        SEQ_CAPTURE: shift_ahead = step == window_last_step;
+        default: shift_ahead = 1'b0;
+      endcase
+    end
+  end
+
+  // x0 within two edges of the edge that ends this cycle
+  // QACTIVE and the stops decided at a slice boundary are known one edge before x0 only. A
+  // session that ends before it owns the domain has no x0 and halts the engine at its end.
+  assign exit_ahead = (abort_request && (pre_exit || ((state == SEQ_QUIESCE) && qch.enter)))
+      || (qch.watchdog && pre_exit)
+      || (qch.wake && ctrl.cfg.qch.wake_abort && pre_exit)
+      || ((((state == SEQ_ENTER) && !ate_session)
+      || ((state == SEQ_BOUNDARY) && (step >= BOUNDARY_LAST_STEP - STEP_W'(1)))) && load_exit_ahead)
+      || x0_now || session_done;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      exit_given <= 1'b0;
+    end else if (session_accept || ate_accept) begin
+      exit_given <= 1'b0;
+    end else if (mbist.exit) begin
+      exit_given <= 1'b1;
+    end
+  end
+
+  assign mbist.start = run_accept;
+  assign mbist.keyon = !run_single;
+  assign mbist.segment = check_segment;
+  assign mbist.clear = clear_now || run_accept || ate_accept;
+  assign mbist.shift = shift_now;
+  assign mbist.shift_early = shift_ahead;
+  assign mbist.slice_load = slice_load;
+  assign mbist.slice_index = next_slice;
+  assign mbist.exit = exit_ahead && !exit_given && busy && !ate_session && !diag_session;
+  assign mbist.exit_late = mbist.exit && (abort_go_next || x0_now);
+
   // inputs the sequencer does not need
   /* verilator lint_off UNUSEDSIGNAL */
   logic hooks_unused;
-  assign hooks_unused = ^{gold.rec_slice, gold.busy, misr.interval_fail, occ.train_busy};
+  assign hooks_unused = ^{gold.rec_slice, gold.busy, misr.interval_fail, occ.train_busy, mbist.done};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -17,6 +17,7 @@ module wtn_seq_cmd
     input cfg_otp_t otp,
     input logic diag_enable,
     input cfg_tp_t tp,
+    input cfg_mb_t mbist,
 
     input logic ate_request,
     // every WARMUP value is valid, so that field stays unread
@@ -41,6 +42,8 @@ module wtn_seq_cmd
     output logic [SLICE_W-1:0] first_slice,
     output logic [COUNT_W-1:0] run_predict,
     output logic [SLICES_W-1:0] run_slices,
+    output logic [SLICE_W-1:0] run_segment,
+    output logic [5:0] mbist_segs,
 
     output logic ate_accept,
     output logic ate_refuse,
@@ -69,6 +72,7 @@ module wtn_seq_cmd
   logic diag_check_done;
 
   logic single_now;
+  logic [SLICE_W-1:0] slice_now;
   logic run_allowed;
   logic run_check_start;
   logic diag_check_start;
@@ -87,6 +91,8 @@ module wtn_seq_cmd
       .rst(rst),
       .start(check_start),
       .single_slice(single_now),
+      .mbist_check(run_check_start),
+      .slice_index(slice_now),
       .session(session),
       .capture(capture),
       .shift(shift),
@@ -95,10 +101,13 @@ module wtn_seq_cmd
       .otp(otp),
       .diag_enable(diag_enable),
       .tp(tp),
+      .mbist(mbist),
       .done(check_done),
       .cfg_ok(check_ok),
       .predict(run_predict),
-      .slices(run_slices)
+      .slices(run_slices),
+      .segment(run_segment),
+      .mbist_segs(mbist_segs)
   );
 
   // run requests and the diagnostic rerun share the configuration check
@@ -109,6 +118,7 @@ module wtn_seq_cmd
       && !diag_check_done && (cmd_phase != CMD_CHECK) && !run_check_start;
   assign check_start = run_check_start || diag_check_start;
   assign single_now = diag_check_start || (cmd.op == CMD_RUN_SLICE) || (session.mode != MODE_KEYON);
+  assign slice_now = diag_check_start ? diag_slice : (single_now ? cmd.slice : '0);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -172,7 +182,7 @@ module wtn_seq_cmd
 
       if (check_start) begin
         single_slice <= single_now;
-        first_slice  <= diag_check_start ? diag_slice : (single_now ? cmd.slice : '0);
+        first_slice  <= slice_now;
       end
     end
   end

@@ -6,6 +6,8 @@ module wtn_seq_predict
 
     input logic start,
     input logic single_slice,
+    input logic mbist_check,
+    input logic [SLICE_W-1:0] slice_index,
     // whole register structs are passed, reserved and unchecked fields stay unread
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_session_t session,
@@ -16,12 +18,15 @@ module wtn_seq_predict
     input cfg_otp_t otp,
     input logic diag_enable,
     input cfg_tp_t tp,
+    input cfg_mb_t mbist,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic done,
     output logic cfg_ok,
     output logic [COUNT_W-1:0] predict,
-    output logic [SLICES_W-1:0] slices
+    output logic [SLICES_W-1:0] slices,
+    output logic [SLICE_W-1:0] segment,
+    output logic [5:0] mbist_segs
 );
 
   localparam int unsigned STAGES = 5;
@@ -33,8 +38,66 @@ module wtn_seq_predict
   localparam int unsigned RECORD_WORDS_INTERVAL = OTP_SIG_WORDS;
   localparam int unsigned FETCH_MARGIN = 16;
   localparam int unsigned PREDICT_FIXED = K_ENTER + K_EXIT_FIXED;
+  localparam int unsigned OPS_TOTAL_W = 6;
+  localparam int unsigned ITEM_W = MB_WORDS_W + OPS_TOTAL_W;
+  localparam int unsigned NEED_W = ITEM_W + 2;
+  localparam int unsigned SEGS_W = MB_WORDS_W + 2;
+  localparam logic [5:0] SEGS_SATURATED = 6'd63;
 
   logic [STAGES-1:0] valid;
+
+  // position of the highest set bit, the exponent of a power of two
+  function automatic logic [3:0] highest_bit(input logic [MB_WORDS_W-1:0] value);
+    highest_bit = '0;
+    for (int b = 0; b < MB_WORDS_W; b++) begin
+      if (value[b]) highest_bit = 4'(b);
+    end
+  endfunction
+
+  // A_m, the bit length of WORDS - 1
+  function automatic logic [3:0] address_bits(input logic [MB_WORDS_W-1:0] words);
+    logic [MB_WORDS_W-1:0] top;
+    top = words - MB_WORDS_W'(1);
+    address_bits = '0;
+    for (int b = 0; b < MB_WORDS_W; b++) begin
+      if (top[b]) address_bits = 4'(b + 1);
+    end
+  endfunction
+
+  function automatic logic seg_words_valid(input logic [MB_WORDS_W-1:0] words);
+    return (words != '0) && (words <= MB_WORDS_W'(1 << MB_ADDR_W))
+        && ((words & (words - MB_WORDS_W'(1))) == '0);
+  endfunction
+
+  // STATUS.MBIST_SEGS
+  // Segment counts come from the WORDS fields of the enabled memories, valid or not, so that a
+  // WORDS of 0 adds no segment. The register feeds the segment check at stage 2.
+  logic [3:0] seg_shift;
+  logic [SEGS_W-1:0] seg_total;
+  logic [5:0] segs_next;
+
+  always_comb begin
+    seg_shift = highest_bit(mbist.cfg.seg_words);
+    seg_total = '0;
+    for (int m = 0; m < MB_MEMORIES; m++) begin
+      if (mbist.cfg.enable[m]) begin
+        seg_total = seg_total + SEGS_W'((SEGS_W'(mbist.mem[m].words)
+            + SEGS_W'(mbist.cfg.seg_words) - SEGS_W'(1)) >> seg_shift);
+      end
+    end
+    if (mbist.cfg.enable == '0) segs_next = '0;
+    else if (!seg_words_valid(mbist.cfg.seg_words)) segs_next = SEGS_SATURATED;
+    else if (seg_total > SEGS_W'(SEGS_SATURATED)) segs_next = SEGS_SATURATED;
+    else segs_next = 6'(seg_total);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mbist_segs <= '0;
+    end else begin
+      mbist_segs <= segs_next;
+    end
+  end
 
   // stage 1: operands and field checks
   logic [PATS_W-1:0] pats;
@@ -75,6 +138,95 @@ module wtn_seq_predict
     if (otp.pready_timeout == '0) fields_ok_next = 1'b0;
   end
 
+  // stage 1: memory bist fields and the read rule
+  logic [MB_MEMORIES-1:0] mb_enable_next;
+  logic mb_fields_ok_next;
+  logic mb_read_ok_next;
+  logic [OPS_TOTAL_W-1:0] ops_total_next;
+  logic [MB_MEMORIES-1:0][MB_WORDS_W-1:0] item_words_next;
+
+  logic [MB_MEMORIES-1:0] mb_enable;
+  logic mb_keyon;
+  logic mb_fields_ok;
+  logic mb_read_ok;
+  logic [OPS_TOTAL_W-1:0] ops_total;
+  logic [MB_MEMORIES-1:0][MB_WORDS_W-1:0] item_words;
+  logic [MB_MEMORIES-1:0][1:0] latency;
+  logic [MB_MEMORIES-1:0][3:0] address_width;
+  logic [SLICE_W-1:0] slice_first;
+
+  assign mb_enable_next = mbist_check ? mbist.cfg.enable : '0;
+
+  always_comb begin
+    mb_fields_ok_next = seg_words_valid(mbist.cfg.seg_words);
+    for (int m = 0; m < MB_MEMORIES; m++) begin
+      if (mb_enable_next[m]) begin
+        if ((mbist.mem[m].words == '0) || (mbist.mem[m].words > MB_WORDS_W'(1 << MB_ADDR_W))) begin
+          mb_fields_ok_next = 1'b0;
+        end
+        if ((mbist.mem[m].width == '0) || (mbist.mem[m].width > 6'(MB_DATA_W))) begin
+          mb_fields_ok_next = 1'b0;
+        end
+        if ((mbist.mem[m].latency == 2'd0) || (mbist.mem[m].latency == 2'd3)) begin
+          mb_fields_ok_next = 1'b0;
+        end
+      end
+      // a keyon item covers the memory, a one-slice march the longest segment
+      item_words_next[m] = (single_slice && (mbist.cfg.seg_words < mbist.mem[m].words))
+          ? mbist.cfg.seg_words : mbist.mem[m].words;
+    end
+    if ((mbist.march.elements == '0) || (mbist.march.elements > 4'(MB_ELEMENTS))) begin
+      mb_fields_ok_next = 1'b0;
+    end
+    for (int k = 0; k < MB_ELEMENTS; k++) begin
+      if ((4'(k) < mbist.march.elements)
+          && ((mbist.elem[k].ops == '0) || (mbist.elem[k].ops > 3'(MB_OPS)))) begin
+        mb_fields_ok_next = 1'b0;
+      end
+    end
+  end
+
+  // Every read of the flattened program must expect the last value written before it.
+  always_comb begin
+    logic written;
+    logic value;
+    written = 1'b0;
+    value = 1'b0;
+    mb_read_ok_next = 1'b1;
+    ops_total_next = '0;
+    for (int k = 0; k < MB_ELEMENTS; k++) begin
+      if (4'(k) < mbist.march.elements) begin
+        ops_total_next = ops_total_next + OPS_TOTAL_W'(mbist.elem[k].ops);
+        for (int i = 0; i < MB_OPS; i++) begin
+          if (3'(i) < mbist.elem[k].ops) begin
+            if (mbist.elem[k].codes[i][1]) begin
+              written = 1'b1;
+              value = mbist.elem[k].codes[i][0];
+            end else if (!written || (value != mbist.elem[k].codes[i][0])) begin
+              mb_read_ok_next = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      mb_enable <= mb_enable_next;
+      mb_keyon <= !single_slice;
+      mb_fields_ok <= mb_fields_ok_next;
+      mb_read_ok <= mb_read_ok_next;
+      ops_total <= ops_total_next;
+      item_words <= item_words_next;
+      for (int m = 0; m < MB_MEMORIES; m++) begin
+        latency[m] <= mbist.mem[m].latency;
+        address_width[m] <= address_bits(mbist.mem[m].words);
+      end
+      slice_first <= slice_index;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       pats <= session.pats;
@@ -104,6 +256,33 @@ module wtn_seq_predict
   logic diag_enable_2;
   logic fields_ok_2;
 
+  // stage 2: memory bist item lengths
+  logic [MB_MEMORIES-1:0][ITEM_W-1:0] item_2;
+  logic [7:0] address_items_2;
+  logic [5:0] segs_2;
+  logic [SLICE_W-1:0] slice_first_2;
+  logic mb_on_2;
+  logic mb_keyon_2;
+  logic mb_ok_2;
+
+  always_ff @(posedge clk) begin
+    logic [7:0] address_items;
+    address_items = '0;
+    for (int m = 0; m < MB_MEMORIES; m++) begin
+      item_2[m] <= mb_enable[m]
+          ? ITEM_W'(item_words[m] * ops_total) + ITEM_W'(1) + ITEM_W'(latency[m]) : '0;
+      if (mb_enable[m]) begin
+        address_items = address_items + 8'd1 + 8'({address_width[m], 2'b00}) + 8'(latency[m]);
+      end
+    end
+    address_items_2 <= address_items;
+    segs_2 <= mbist_segs;
+    slice_first_2 <= slice_first;
+    mb_on_2 <= mb_enable != '0;
+    mb_keyon_2 <= mb_keyon;
+    mb_ok_2 <= mb_fields_ok && mb_read_ok;
+  end
+
   always_ff @(posedge clk) begin
     shift_cycles <= (SLICE_LEN_W'(pats) + SLICE_LEN_W'(1)) * SLICE_LEN_W'(chain_len);
     capture_cycles <= SLICE_LEN_W'(pats * window);
@@ -130,6 +309,37 @@ module wtn_seq_predict
   logic diag_enable_3;
   logic fields_ok_3;
 
+  // stage 3: memory bist need and the operation edges of the session, segment index
+  logic [NEED_W-1:0] mb_need;
+  logic [SESSION_W-1:0] mb_have;
+  logic [SLICE_W-1:0] segment_3;
+  logic mb_on_3;
+  logic mb_ok_3;
+
+  always_ff @(posedge clk) begin
+    logic [NEED_W-1:0] keyon_need;
+    logic [ITEM_W-1:0] longest;
+    logic [SLICE_W:0] rest;
+    keyon_need = '0;
+    longest = '0;
+    for (int m = 0; m < MB_MEMORIES; m++) begin
+      keyon_need = keyon_need + NEED_W'(item_2[m]);
+      if (item_2[m] > longest) longest = item_2[m];
+    end
+    mb_need <= mb_keyon_2 ? keyon_need : NEED_W'(address_items_2) + NEED_W'(longest);
+    mb_have <= SESSION_W'(slice_count_2 * shift_cycles);
+
+    // n = i mod NSEG for i below 32, by subtracting 16, 8, 4, 2 and 1 times NSEG
+    rest = {1'b0, slice_first_2};
+    for (int k = 4; k >= 0; k--) begin
+      if (11'(rest) >= (11'(segs_2) << k)) rest = rest - (SLICE_W + 1)'(11'(segs_2) << k);
+    end
+    segment_3 <= SLICE_W'(rest);
+
+    mb_on_3 <= mb_on_2;
+    mb_ok_3 <= mb_ok_2 && (mb_keyon_2 || (segs_2 <= 6'(MB_MAX_SEGMENTS)));
+  end
+
   always_ff @(posedge clk) begin
     slice_length <= shift_cycles + capture_cycles + SLICE_LEN_W'(K_SLICE);
     slice_budget <= SLICE_LEN_W'(otp_record_time) * SLICE_LEN_W'(prefetch_words_2)
@@ -149,6 +359,13 @@ module wtn_seq_predict
   logic [SLICES_W-1:0] slice_count_4;
   logic budget_ok_4;
   logic fields_ok_4;
+  logic mb_ok_4;
+  logic [SLICE_W-1:0] segment_4;
+
+  always_ff @(posedge clk) begin
+    mb_ok_4 <= !mb_on_3 || (mb_ok_3 && (SESSION_W'(mb_need) <= mb_have));
+    segment_4 <= segment_3;
+  end
 
   always_ff @(posedge clk) begin
     session_length <= SESSION_W'(slice_count_3 * slice_length);
@@ -163,7 +380,8 @@ module wtn_seq_predict
   always_ff @(posedge clk) begin
     predict <= COUNT_W'(session_length) + COUNT_W'(PREDICT_FIXED) + COUNT_W'(reset_hold_4);
     slices  <= slice_count_4;
-    cfg_ok  <= fields_ok_4 && budget_ok_4;
+    segment <= segment_4;
+    cfg_ok  <= fields_ok_4 && budget_ok_4 && mb_ok_4;
   end
 
   always_ff @(posedge clk) begin

@@ -64,7 +64,12 @@ module wtn_seq_chk
     input logic tp_clear,
     input logic xctl_ate,
     input logic qch_enter,
-    input logic exit_phase
+    input logic exit_phase,
+    input logic mbist_start,
+    input logic mbist_shift,
+    input logic mbist_shift_early,
+    input logic mbist_exit,
+    input logic mbist_exit_given
 );
 
   localparam int unsigned WAIT_W = $clog2(CMD_MAX_WAIT + 2);
@@ -288,6 +293,24 @@ module wtn_seq_chk
 
   assert property (@(posedge clk) disable iff (rst) !(gold_fetch && gold_cancel));
 
+  // memory bist strobes: the early shift is exact, and every x0 of a run is announced to the
+  // engine at least one edge ahead
+  a_mbist_shift :
+  assert property (@(posedge clk) disable iff (rst) mbist_shift == occ_shift);
+
+  a_mbist_shift_early :
+  assert property (@(posedge clk) disable iff (rst) ##1 (mbist_shift == $past(mbist_shift_early)));
+
+  a_mbist_exit_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+    (exit && busy && !ate_session && !diag_session) |-> (mbist_exit_given && !mbist_exit));
+
+  a_mbist_exit_true :
+  assert property (@(posedge clk) disable iff (rst) mbist_exit |-> ##[0:2] (exit || ev_done));
+
+  a_mbist_start :
+  assert property (@(posedge clk) disable iff (rst) mbist_start == run_accept);
+
   assert property (@(posedge clk) disable iff (rst) !(gold_consume && gold_cancel));
 
 endmodule
@@ -353,5 +376,10 @@ bind wtn_seq wtn_seq_chk u_seq_chk (
     .tp_clear(xctl.tp_clear),
     .xctl_ate(xctl.ate),
     .qch_enter(qch.enter),
-    .exit_phase(state == SEQ_EXIT)
+    .exit_phase(state == SEQ_EXIT),
+    .mbist_start(mbist.start),
+    .mbist_shift(mbist.shift),
+    .mbist_shift_early(mbist.shift_early),
+    .mbist_exit(mbist.exit),
+    .mbist_exit_given(exit_given)
 );

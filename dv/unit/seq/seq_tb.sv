@@ -32,6 +32,7 @@ module seq_tb;
   wtn_mask_if mask_if ();
   wtn_ate_if ate_if ();
   wtn_diag_if diag_if ();
+  wtn_mbist_if mbist_if ();
 
   wtn_seq u_seq (
       .clk(clk),
@@ -45,6 +46,7 @@ module seq_tb;
       .xctl(xctl_if),
       .ate(ate_if),
       .diag(diag_if),
+      .mbist(mbist_if),
       .dom_se(dom_se)
   );
 
@@ -3619,6 +3621,246 @@ module seq_tb;
   endtask
 
   // trace dump for debugging, +dump=first:last
+  // memory bist: strobes seen by the engine side
+  int unsigned mbist_starts;
+  bit mbist_start_keyon;
+  bit mbist_start_clear;
+  logic [SLICE_W-1:0] mbist_start_segment;
+  int unsigned mbist_slice_loads;
+  int unsigned fault_det_count;
+  int unsigned slice_fail_count;
+  int last_slice_fail;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mbist_starts = 0;
+      mbist_slice_loads = 0;
+    end else begin
+      if (mbist_if.start) begin
+        mbist_starts++;
+        mbist_start_keyon = mbist_if.keyon;
+        mbist_start_clear = mbist_if.clear;
+        mbist_start_segment = mbist_if.segment;
+      end
+      if (mbist_if.slice_load) mbist_slice_loads++;
+      if (ctrl_if.ev_fault_det) fault_det_count++;
+      if (diag_if.slice_fail) begin
+        slice_fail_count++;
+        last_slice_fail = diag_if.fail_slice;
+      end
+    end
+  end
+
+  // configuration checks, STATUS.MBIST_SEGS and the segment index against the reference model's
+  // cases in mbist_cases.txt
+  task automatic test_mbist_cfg();
+    int fd;
+    string line;
+    logic [31:0] v[23];
+    int unsigned cases;
+    int unsigned refusals;
+    cmd_op_e op;
+    wait_ready();
+    fd = $fopen("dv/unit/seq/mbist_cases.txt", "r");
+    if (fd == 0) begin
+      error("cannot open dv/unit/seq/mbist_cases.txt");
+      return;
+    end
+    cases = 0;
+    refusals = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                  v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12],
+                  v[13], v[14], v[15], v[16], v[17], v[18], v[19], v[20], v[21], v[22]) != 23) begin
+        error($sformatf("unparsed case line: %s", line));
+        continue;
+      end
+      cases++;
+      op = cmd_op_e'(v[0][3:0]);
+      default_config();
+      ctrl_if.cfg.session.mode = v[2][1:0];
+      ctrl_if.cfg.session.slices = SLICES_W'(v[3]);
+      ctrl_if.cfg.session.pats = PATS_W'(v[4]);
+      ctrl_if.cfg.session.chain_len = LEN_W'(v[5]);
+      ctrl_if.cfg.mbist.cfg = cfg_mbist_t'(v[6]);
+      for (int m = 0; m < MB_MEMORIES; m++) ctrl_if.cfg.mbist.mem[m] = mbist_mem_t'(v[7+m]);
+      ctrl_if.cfg.mbist.march = mbist_march_t'(v[11]);
+      for (int k = 0; k < MB_ELEMENTS; k++) ctrl_if.cfg.mbist.elem[k] = mbist_elem_t'(v[12+k]);
+      // STATUS.MBIST_SEGS is registered once
+      tick();
+      if (ctrl_if.mbist_segs != 6'(v[21]))
+        error($sformatf("case %0d: MBIST_SEGS %0d, model %0d", cases, ctrl_if.mbist_segs, v[21]));
+      command(CMD_CLEAR, 0);
+      mbist_starts = 0;
+      stub_latency = 200;
+      command(op, int'(v[1]));
+      if (command_refused != v[20][0]) begin
+        error($sformatf("case %0d: %s %s, model %s: %s", cases, op.name(),
+                        command_refused ? "refused" : "accepted", v[20][0] ? "refused" : "accepted",
+                        line));
+      end
+      if (command_refused) begin
+        refusals++;
+        tick();
+        if (ctrl_if.err.code != ERR_CFG) error($sformatf("case %0d: ERR %0d", cases, ctrl_if.err.code));
+        if (mbist_starts != 0) error($sformatf("case %0d: refused command started the engine", cases));
+      end else begin
+        tick();
+        if (mbist_starts != 1) error($sformatf("case %0d: %0d engine starts", cases, mbist_starts));
+        if (!mbist_start_clear) error($sformatf("case %0d: start without clear", cases));
+        if (mbist_start_keyon != ((op == CMD_RUN) && (v[2][1:0] == MODE_KEYON)))
+          error($sformatf("case %0d: keyon %0b", cases, mbist_start_keyon));
+        if (ctrl_if.cfg.mbist.cfg.enable != '0 && !mbist_start_keyon
+            && mbist_start_segment != SLICE_W'(v[22]))
+          error($sformatf("case %0d: segment %0d, model %0d", cases, mbist_start_segment, v[22]));
+        repeat (2) tick();
+        command(CMD_ABORT, 0);
+        while (ctrl_if.status.busy) tick();
+      end
+      stub_latency = 20;
+      repeat (2) tick();
+    end
+    $fclose(fd);
+    if (cases < 100) error($sformatf("only %0d cases read", cases));
+    $display("%0d memory bist configuration cases, %0d refused", cases, refusals);
+  endtask
+
+  // Failing compares reported by a stub engine in a KEYON session.
+  // mode 0: memory fail, no stop
+  // mode 1: memory fail with CFG_MBIST.STOP_ON_FAIL
+  // mode 2: as 1, the fail reported at the last boundary cycle before the load
+  // mode 3: memory fail with CFG_SESSION.STOP_ON_FAIL only
+  // mode 4: memory fail and a logic mismatch in another slice, CFG_DIAG.ENABLE set
+  // mode 5: no fail
+  task automatic drive_test_mbist_fail(input int mode);
+    int unsigned slices;
+    int position;
+    int logic_position;
+    bit stop;
+    int unsigned expected_end;
+    int unsigned run_cycle;
+    int unsigned inject_cycle;
+    int unsigned fault_before;
+    int unsigned diag_before;
+    bit predict_ok;
+    default_config();
+    ctrl_if.cfg.session.mode = MODE_KEYON;
+    slices = $urandom_range(2, 6);
+    ctrl_if.cfg.session.slices = SLICES_W'(slices);
+    ctrl_if.cfg.session.pats = PATS_W'(16 * $urandom_range(1, 3));
+    ctrl_if.cfg.session.chain_len = LEN_W'($urandom_range(2, 12));
+    ctrl_if.cfg.qch.reset_hold = 8'($urandom_range(1, 24));
+    ctrl_if.cfg.session.stop_on_fail = mode == 3;
+    ctrl_if.cfg.diag_enable = mode == 4;
+    ctrl_if.cfg.mbist.cfg = CFG_MBIST_RESET;
+    ctrl_if.cfg.mbist.cfg.enable = 4'b0001;
+    ctrl_if.cfg.mbist.cfg.seg_words = 13'd4;
+    ctrl_if.cfg.mbist.cfg.stop_on_fail = (mode == 1) || (mode == 2);
+    ctrl_if.cfg.mbist.mem = {MB_MEMORIES{MBIST_MEM_RESET}};
+    ctrl_if.cfg.mbist.mem[0].words = 13'd4;
+    ctrl_if.cfg.mbist.march = MBIST_MARCH_RESET;
+    for (int k = 0; k < MB_ELEMENTS; k++) ctrl_if.cfg.mbist.elem[k] = mbist_elem_t'(MBIST_ELEM_RESET[k]);
+    for (int s = 0; s < MAX_SLICES; s++) plan_fail[s] = 0;
+    position = $urandom_range(slices - 1);
+    logic_position = -1;
+    if (mode == 4) begin
+      do logic_position = $urandom_range(slices - 1); while (logic_position == position);
+      plan_fail[logic_position] = 1;
+    end
+    stop = (mode == 1 || mode == 2) && (position < int'(slices) - 1);
+    expected_end = predict_of(stop ? position + 1 : slices);
+
+    wait_ready();
+    command(CMD_CLEAR, 0);
+    mbist_slice_loads = 0;
+    fault_before = fault_det_count;
+    diag_before = slice_fail_count;
+    command(CMD_RUN, 0);
+    run_cycle = cycle;
+    if (command_refused) begin
+      error($sformatf("mode %0d: RUN refused", mode));
+      return;
+    end
+    if (ctrl_if.predict != predict_of(slices)) error($sformatf("mode %0d: PREDICT %0d", mode, ctrl_if.predict));
+
+    // the stub engine reports one failing compare in slice position
+    inject_cycle = 0;
+    if (mode != 5) begin
+      while (mbist_slice_loads < position + 1 && ctrl_if.status.busy) tick();
+      if (mode == 2) begin
+        while (!misr_if.slice_last) tick();
+        repeat (3) tick();
+      end else begin
+        repeat ($urandom_range(1, slice_length() - 4)) tick();
+      end
+      mbist_if.fail = 1;
+      mbist_if.fail_slice = SLICE_W'(position);
+      mbist_if.stop_request = ctrl_if.cfg.mbist.cfg.stop_on_fail;
+      inject_cycle = cycle;
+      #1;
+      if (!ctrl_if.ev_fault_det) error($sformatf("mode %0d: no FAULT.DET event with the failing compare", mode));
+      tick();
+      mbist_if.fail = 0;
+      mbist_if.stop_request = 0;
+    end
+
+    // PREDICT is rewritten before x0
+    predict_ok = 1;
+    while (!occ_if.stop && ctrl_if.status.busy) tick();
+    if (ctrl_if.predict != expected_end) predict_ok = 0;
+    while (!ctrl_if.ev_done && ctrl_if.status.busy) tick();
+    tick();
+    if (!predict_ok) error($sformatf("mode %0d: PREDICT not %0d at x0", mode, expected_end));
+    if (ctrl_if.cycles != expected_end || ctrl_if.predict != expected_end)
+      error($sformatf("mode %0d slices %0d position %0d: CYCLES %0d PREDICT %0d, expected %0d", mode,
+                      slices, position, ctrl_if.cycles, ctrl_if.predict, expected_end));
+    if (mbist_slice_loads != (stop ? position + 1 : slices))
+      error($sformatf("mode %0d: %0d slices loaded", mode, mbist_slice_loads));
+    if (mode == 5) begin
+      if (!ctrl_if.status.pass || ctrl_if.status.fail || ctrl_if.fail_map != '0)
+        error("mode 5: a passing session did not pass");
+    end else begin
+      if (ctrl_if.status.pass) error($sformatf("mode %0d: PASS with a failing compare", mode));
+      if (!ctrl_if.status.fail) error($sformatf("mode %0d: FAIL clear", mode));
+      if (ctrl_if.fail_map != ((MAX_SLICES'(1) << position)
+          | (logic_position >= 0 ? MAX_SLICES'(1) << logic_position : '0)))
+        error($sformatf("mode %0d: FAIL_MAP %h, position %0d", mode, ctrl_if.fail_map, position));
+      if (fault_det_count == fault_before) error($sformatf("mode %0d: FAULT.DET never set", mode));
+    end
+    if (ctrl_if.status.aborted || ctrl_if.err.code != ERR_NONE)
+      error($sformatf("mode %0d: ABORTED %0b ERR %0d", mode, ctrl_if.status.aborted, ctrl_if.err.code));
+    // only a logic mismatch schedules the rerun, and the rerun starts no memory test
+    if (slice_fail_count - diag_before != (mode == 4 ? 1 : 0))
+      error($sformatf("mode %0d: %0d rerun requests", mode, slice_fail_count - diag_before));
+    if (mode == 4) begin
+      if (last_slice_fail != logic_position)
+        error($sformatf("mode 4: rerun of slice %0d, expected %0d", last_slice_fail, logic_position));
+      mbist_starts = 0;
+      while ((ctrl_if.status.diag_pending || ctrl_if.status.busy) && cycle - run_cycle < 200000) tick();
+      if (ctrl_if.status.diag_pending || ctrl_if.status.busy) error("mode 4: rerun did not end");
+      if (mbist_starts != 0) error("mode 4: the rerun started the memory test");
+    end
+    repeat (4) tick();
+  endtask
+
+  int mbist_fail_mode;
+  bit mbist_fail_busy = 0;
+
+  task automatic test_mbist_fail(input int mode);
+    mbist_fail_mode = mode;
+    mbist_fail_busy = 1;
+    wait (!mbist_fail_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (mbist_fail_busy);
+      drive_test_mbist_fail(mbist_fail_mode);
+      mbist_fail_busy = 0;
+    end
+  end
+
   task automatic dump_trace(input int unsigned first, input int unsigned last);
     for (int unsigned n = first; n <= last && n < trace.size(); n++) begin
       trace_t t;
@@ -3724,6 +3966,10 @@ module seq_tb;
     gold_if.int_error = 0;
     gold_if.int_sig = '0;
     misr_if.final_done = 0;
+    mbist_if.fail = 0;
+    mbist_if.fail_slice = '0;
+    mbist_if.stop_request = 0;
+    mbist_if.done = 0;
     misr_if.final_fail = 0;
     misr_if.interval_done = 0;
     misr_if.interval_fail = 0;
@@ -3853,6 +4099,8 @@ module seq_tb;
         test_session(2, 2, 32, 8, 0);
         test_ate_end(0);
       end
+      "mbist_cfg": test_mbist_cfg();
+      "mbist_fail": for (int n = 0; n < 12; n++) test_mbist_fail(n % 6);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
