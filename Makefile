@@ -20,7 +20,7 @@ MUTANT_UNITS ?=
 .PHONY: all ci lint elab test mutants tables synth pnr gl coverage formal
 .PHONY: test-regs test-model test-cut test-unit test-unit-occ test-unit-seq test-unit-gold test-unit-misr
 .PHONY: test-unit-sync test-unit-ate test-unit-diag test-unit-tap test-top faultcov test-ate-model test-top-random
-.PHONY: test-mbist-model
+.PHONY: test-mbist-model test-unit-mbist
 
 all: lint elab test
 
@@ -41,7 +41,7 @@ elab:
 
 # suites of make test, run side by side by make ci
 UNIT_TARGETS := test-unit-occ test-unit-seq test-unit-gold test-unit-misr test-unit-sync \
-  test-unit-ate test-unit-diag test-unit-tap
+  test-unit-ate test-unit-diag test-unit-tap test-unit-mbist
 TEST_TARGETS := test-regs test-model test-ate-model test-mbist-model test-cut faultcov $(UNIT_TARGETS) test-top
 
 test: $(TEST_TARGETS)
@@ -109,6 +109,9 @@ test-unit-ate:
 test-unit-tap:
 	dv/unit/run.sh tap
 
+test-unit-mbist:
+	dv/unit/run.sh mbist
+
 test-top: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	dv/run_top.sh
 
@@ -117,14 +120,15 @@ test-top: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 test-release: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 	dv/run_top.sh release
 
-# more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20 LOS_SEEDS=40 TP_SEEDS=40
+# more constrained-random top-level seeds than ci runs, e.g. make test-top-random SEEDS=200 ATE_SEEDS=20 LOS_SEEDS=40 TP_SEEDS=40 MBIST_SEEDS=40
 SEEDS ?= 20
 ATE_SEEDS ?= 8
 LOS_SEEDS ?= 8
 PHASE_SEEDS ?= 8
 TP_SEEDS ?= 8
+MBIST_SEEDS ?= 8
 test-top-random: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
-	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) RANDOM_LOS_SEEDS=$(LOS_SEEDS) RANDOM_PHASE_SEEDS=$(PHASE_SEEDS) RANDOM_TP_SEEDS=$(TP_SEEDS) dv/run_top.sh random
+	RANDOM_SEEDS=$(SEEDS) RANDOM_ATE_SEEDS=$(ATE_SEEDS) RANDOM_LOS_SEEDS=$(LOS_SEEDS) RANDOM_PHASE_SEEDS=$(PHASE_SEEDS) RANDOM_TP_SEEDS=$(TP_SEEDS) RANDOM_MBIST_SEEDS=$(MBIST_SEEDS) dv/run_top.sh random
 
 # line, branch and cover-point figures of the last test-top and test-unit runs
 coverage:

@@ -10,6 +10,7 @@ wtn_qch_if.sv
 wtn_xctl_if.sv
 wtn_ate_if.sv
 wtn_diag_if.sv
+wtn_mbist_if.sv
 wtn_sync.sv
 wtn_sync_pulse.sv
 wtn_sync_handshake.sv
@@ -39,4 +40,5 @@ wtn_dec.sv
 wtn_cmp.sv
 wtn_ate.sv
 wtn_diag.sv
+wtn_mbist.sv
 wtn_top.sv

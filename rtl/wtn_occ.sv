@@ -335,5 +335,6 @@ module wtn_occ
   assign occ_if.on_sys = open_sys;
   assign occ_if.tst_open = open_tst;
   assign occ_if.capture_pulse = capture_enable;
+  assign occ_if.capture_early = rst ? '0 : capture_next;
 
 endmodule

@@ -58,6 +58,14 @@ module wtn_top
     output logic [    NUM_TP-1:0] dom_tp_en,
     input  logic [    NUM_TP-1:0] dom_tp_obs,
 
+    // memory test bus
+    output logic [MB_MEMORIES-1:0] dom_mb_sel,
+    output logic [  MB_ADDR_W-1:0] dom_mb_addr,
+    output logic [  MB_DATA_W-1:0] dom_mb_wdata,
+    output logic                   dom_mb_we,
+    output logic                   dom_mb_re,
+    input  logic [  MB_DATA_W-1:0] dom_mb_rdata,
+
     // ate channels
     input  logic [ATE_CHANNELS-1:0] ate_si,
     output logic [ATE_CHANNELS-1:0] ate_so,
@@ -85,6 +93,7 @@ module wtn_top
   wtn_xctl_if xctl_if ();
   wtn_ate_if ate_if ();
   wtn_diag_if diag_if ();
+  wtn_mbist_if mbist_if ();
 
   logic mux_clk;
 
@@ -136,6 +145,7 @@ module wtn_top
       .xctl  (xctl_if.seq),
       .ate   (ate_if.seq),
       .diag  (diag_if.seq),
+      .mbist (mbist_if.seq),
       .dom_se(dom_se)
   );
 
@@ -260,6 +270,21 @@ module wtn_top
       .rst    (rst),
       .diag_if(diag_if.diag),
       .misr_if(misr_if.diag)
+  );
+
+  // memory bist
+  wtn_mbist u_mbist (
+      .clk         (clk_sys),
+      .rst         (rst),
+      .mbist_if    (mbist_if.mbist),
+      .occ_if      (occ_if.mbist),
+      .ctrl_if     (ctrl_if.mbist),
+      .dom_mb_sel  (dom_mb_sel),
+      .dom_mb_addr (dom_mb_addr),
+      .dom_mb_wdata(dom_mb_wdata),
+      .dom_mb_we   (dom_mb_we),
+      .dom_mb_re   (dom_mb_re),
+      .dom_mb_rdata(dom_mb_rdata)
   );
 
   assign dom_si = prpg_if.scan_in;

@@ -30,6 +30,8 @@ proofs=(
   wtn_fv_mask:
   wtn_fv_prpg:prove
   wtn_fv_prpg:cover
+  wtn_fv_mbist:prove
+  wtn_fv_mbist:cover
 )
 if [[ $# -gt 0 ]]; then
   proofs=("$@")

@@ -77,6 +77,12 @@ case $unit in
     # x from an out-of-range select or an unassigned branch takes a random value per run
     cflags=(--x-assign unique)
     ;;
+  mbist)
+    checkers=()
+    bench=(dv/unit/mbist/mbist_tb.sv)
+    opt=-O1
+    cpu_limit=300
+    ;;
   *)
     echo "unknown unit $unit"
     exit 2
@@ -115,6 +121,15 @@ if [[ ${1:-} == --build-only ]]; then
   exit 0
 fi
 
+# the memory bist cases, with the expected bus and results, come from the reference model
+if [[ $unit == mbist ]]; then
+  if ! python3 dv/unit/mbist/gen_cases.py "$build/cases" >"$build/cases.log" 2>&1; then
+    tail -20 "$build/cases.log"
+    echo "case generation failed, see $build/cases.log"
+    exit 1
+  fi
+fi
+
 selected=("$@")
 if [[ ${#selected[@]} -eq 0 ]]; then
   rm -f "$build"/cov/*.dat
@@ -128,6 +143,9 @@ run_test() {
   if [[ $unit == gold ]]; then
     python3 dv/unit/gold/otp_image.py --seed "$seed" --out "$build/otp_${name}_$seed.hex"
     args+=(+image="$build/otp_${name}_$seed.hex")
+  fi
+  if [[ $unit == mbist ]]; then
+    args+=(+cases="$build/cases")
   fi
   # source flops power up at random values, as they do in silicon with tck and clk_tst stopped
   if [[ $unit == sync || $unit == tap || $unit == ate ]]; then

@@ -14,6 +14,7 @@ wtn_sync_chk.sv
 wtn_sync_pulse_chk.sv
 wtn_tap_chk.sv
 wtn_xctl_chk.sv
+wtn_mbist_chk.sv
 wtn_occ_inv_chk.sv
 wtn_qch_inv_chk.sv
 wtn_seq_inv_chk.sv
