@@ -71,20 +71,38 @@ ate_case() {
   echo "+$plusarg=$CASES/$name"
 }
 
+# memory BIST cases: the memory test of the reference model over a logic session, which the case
+# carries itself or takes from the model case it names
+mbist_case() {
+  local name=$1
+  local plusarg=${2:-mbist_case}
+  local logic
+  [[ -f dv/tests/cases/$name.json && -f dv/model/gen_mbist_case.py ]] || return 0
+  echo "mbist $name" >>"$CASE_KINDS"
+  logic=$(sed -n 's/.*"logic": *"\([^"]*\)".*/\1/p' "dv/tests/cases/$name.json")
+  if [[ -n $logic ]]; then
+    echo "+$plusarg=$CASES/$name $(case_arg case "$logic")"
+  else
+    echo "+$plusarg=$CASES/$name +case=$CASES/$name"
+  fi
+}
+
 # generates the stale cases of one kind, each under a lock of its own, so that
 # runs sharing CASES (the mutants in ci) never write a case at the same time
 generate_cases() {
   local kind=$1
   shift
-  local file generator stale=() sources name lock seed
+  local file generator stale=() sources name lock seed logic
   case $kind in
     model) file=expect.txt generator=(python3 dv/model/gen_case.py) ;;
     ate) file=ate_stream.txt generator=(python3 dv/model/gen_ate_case.py) ;;
+    mbist) file=mbist.txt generator=(python3 dv/model/gen_mbist_case.py) ;;
     random_lbist) file=random.txt generator=(python3 dv/model/gen_random_case.py --out "$CASES") ;;
     random_ate) file=random_ate.txt generator=(python3 dv/model/gen_random_case.py --ate --out "$CASES") ;;
     random_los) file=random.txt generator=(python3 dv/model/gen_random_case.py --los --out "$CASES") ;;
     random_phase) file=random.txt generator=(python3 dv/model/gen_random_case.py --phase --out "$CASES") ;;
     random_tp) file=random.txt generator=(python3 dv/model/gen_random_case.py --tp --out "$CASES") ;;
+    random_mbist) file=mbist.txt generator=(python3 dv/model/gen_random_case.py --mbist --out "$CASES") ;;
   esac
   mkdir -p "$CASES/locks"
   for name in "$@"; do
@@ -92,6 +110,10 @@ generate_cases() {
     flock "$lock"
     sources=(dv/model/*.py dv/cut/*.sv)
     [[ $kind == random_* ]] || sources+=("dv/tests/cases/$name.json")
+    if [[ $kind == mbist ]]; then
+      logic=$(sed -n 's/.*"logic": *"\([^"]*\)".*/\1/p' "dv/tests/cases/$name.json")
+      [[ -z $logic ]] || sources+=("dv/tests/cases/$logic.json")
+    fi
     for source in "${sources[@]}"; do
       if [[ ! $CASES/$name/$file -nt $source ]]; then
         rm -f "$CASES/$name/$file"
@@ -294,14 +316,52 @@ TESTS=(
   "los_sys_reset_20 86 $(case_arg case los_mask_0) +los_reset_cycles=20"
 )
 
+# memory bist: march, faults and session limits
+TESTS+=(
+  "mbist_clean_keyon 130 $(mbist_case mbist_clean_keyon)"
+  "mbist_clean_slice 131 $(mbist_case mbist_clean_slice)"
+  "mbist_clean_los 132 $(mbist_case mbist_clean_los)"
+  "mbist_clean_tp 133 $(mbist_case mbist_clean_tp)"
+  "mbist_faults_keyon 134 $(mbist_case mbist_faults_keyon)"
+  "mbist_faults_slice 135 $(mbist_case mbist_faults_slice)"
+  "mbist_faults_junk 136 $(mbist_case mbist_faults_junk) +mem_junk"
+  "mbist_address_keyon 137 $(mbist_case mbist_address_keyon)"
+  "mbist_address_big 138 $(mbist_case mbist_address_big)"
+  "mbist_address_slice 139 $(mbist_case mbist_address_slice)"
+  "mbist_march_keyon 140 $(mbist_case mbist_march_keyon)"
+  "mbist_march_slice 141 $(mbist_case mbist_march_slice)"
+  "mbist_keyon_limit 142 $(mbist_case mbist_limits)"
+  "mbist_slice_limit 143 $(mbist_case mbist_slice_limit)"
+  "mbist_stop 144 $(mbist_case mbist_stop)"
+  "mbist_logic_fail 145 $(mbist_case mbist_logic_fail)"
+)
+
+# memory bist: configuration checks, ends and resets. The end tests run cases 1001 to 1004 of the
+# random memory bist generator, whose sessions are drawn so that every aim occurs
+TESTS+=(
+  $(printf 'random_mbist random_mbist_%s\n' 1001 1002 1003 1004 >>"$CASE_KINDS")
+  "mbist_regs 150"
+  "mbist_net 151"
+  "mbist_checks 152"
+  "mbist_answer 153"
+  "mbist_segments 154"
+  "mbist_clear 155"
+  "mbist_idle 156 $(case_arg case diag_small)"
+  "mbist_end_abort 157 +case=$CASES/random_mbist_1001"
+  "mbist_end_wake 158 +case=$CASES/random_mbist_1002"
+  "mbist_end_reset 159 +case=$CASES/random_mbist_1003"
+  "mbist_end_watchdog 160 +case=$CASES/random_mbist_1004"
+)
+
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
-# RANDOM_SEEDS, RANDOM_ATE_SEEDS, RANDOM_LOS_SEEDS, RANDOM_PHASE_SEEDS and RANDOM_TP_SEEDS set how many, and the
-# argument 'random' selects all of them
+# RANDOM_SEEDS, RANDOM_ATE_SEEDS, RANDOM_LOS_SEEDS, RANDOM_PHASE_SEEDS, RANDOM_TP_SEEDS and RANDOM_MBIST_SEEDS set how
+# many, and the argument 'random' selects all of them
 RANDOM_SEEDS=${RANDOM_SEEDS:-20}
 RANDOM_ATE_SEEDS=${RANDOM_ATE_SEEDS:-8}
 RANDOM_LOS_SEEDS=${RANDOM_LOS_SEEDS:-8}
 RANDOM_PHASE_SEEDS=${RANDOM_PHASE_SEEDS:-8}
 RANDOM_TP_SEEDS=${RANDOM_TP_SEEDS:-8}
+RANDOM_MBIST_SEEDS=${RANDOM_MBIST_SEEDS:-8}
 random_tests() {
   local kind=$1
   local count=$2
@@ -318,6 +378,7 @@ random_tests ate "$RANDOM_ATE_SEEDS"
 random_tests los "$RANDOM_LOS_SEEDS"
 random_tests phase "$RANDOM_PHASE_SEEDS"
 random_tests tp "$RANDOM_TP_SEEDS"
+random_tests mbist "$RANDOM_MBIST_SEEDS"
 
 run_one() {
   local name=$1
@@ -411,7 +472,7 @@ done
 SLOW_CASES="keyon_32 los_keyon_32 tp_keyon_32 tp_los_keyon_32 diag_keyon diag_stuck los_diag_stuck los_diag_slow"
 SLOW_CASES+=" capture_stagger_max"
 SLOW_TESTS="diag_keyon keyon los_keyon tp_keyon tp_keyon_los tp_keyon_5 phase_keyon_5 phase_keyon_a phase_keyon_3"
-SLOW_TESTS+=" phase_keyon_f same_slice"
+SLOW_TESTS+=" phase_keyon_f same_slice mbist_keyon_limit"
 SLOW_TESTS+=" diag_long diag_defects los_diag phase_diag ate_end_stop net_diag_read ate_end_abort"
 RANDOM_GROUP=8
 CASE_GROUP=12
@@ -430,7 +491,7 @@ for entry in "${LIST[@]}"; do
 done
 : >"$BUILD/logs/case_times.txt"
 {
-  for kind in random_lbist random_ate random_los random_phase random_tp; do
+  for kind in random_lbist random_ate random_los random_phase random_tp random_mbist; do
     for name in "${!NEEDED[@]}"; do
       [[ ${KIND[$name]:-} == "$kind" ]] && echo "$name"
     done | sort -t_ -k3 -n | xargs -r -n "$RANDOM_GROUP" echo "$kind"
@@ -438,7 +499,7 @@ done
   for name in $SLOW_CASES; do
     [[ -n ${NEEDED[$name]:-} && -n ${KIND[$name]:-} ]] && echo "${KIND[$name]} $name"
   done
-  for kind in model ate; do
+  for kind in model ate mbist; do
     for name in "${!NEEDED[@]}"; do
       [[ ${KIND[$name]:-} == "$kind" && " $SLOW_CASES " != *" $name "* ]] && echo "$name"
     done | sort | xargs -r -n "$CASE_GROUP" echo "$kind"

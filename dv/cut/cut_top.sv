@@ -16,6 +16,15 @@ module cut_top
     output logic [FN_OUT_WIDTH-1:0] fn_out,
     input  logic [WEIGHT_WIDTH-1:0] x_mem_data,
     input  logic [ PROBE_WIDTH-1:0] x_probe
+`ifdef WTN_TB_MEM
+    ,
+    input  logic                    coef_mb_sel,
+    input  logic [            11:0] mb_addr,
+    input  logic [            31:0] mb_wdata,
+    input  logic                    mb_we,
+    input  logic                    mb_re,
+    output logic [            31:0] coef_mb_rdata
+`endif
 );
 
   localparam int unsigned GAP_BITS = ROW_GAP * STAGE_BITS;
@@ -135,6 +144,16 @@ module cut_top
       .read_addr   (coef_read_addr),
       .read_data   (coef_read_data),
       .unknown_data(x_mem_data)
+`ifdef WTN_TB_MEM
+      ,
+      .scan_en     (dom_se),
+      .mb_sel      (coef_mb_sel),
+      .mb_addr     (mb_addr),
+      .mb_wdata    (mb_wdata),
+      .mb_we       (mb_we),
+      .mb_re       (mb_re),
+      .mb_rdata    (coef_mb_rdata)
+`endif
   );
 
   // systolic cells

@@ -139,6 +139,13 @@ module wtn_gl_tb;
   wire dom_mem_bypass;
   wire [NUM_TP-1:0] dom_tp_en;
   wire [NUM_TP-1:0] dom_tp_obs;
+  wire [3:0] dom_mb_sel;
+  wire [11:0] dom_mb_addr;
+  wire [31:0] dom_mb_wdata;
+  wire dom_mb_we;
+  wire dom_mb_re;
+  // no memory answers, so the read data stays unknown throughout
+  wire [31:0] dom_mb_rdata = 'x;
   wire [ATE_CHANNELS-1:0] ate_so;
   wire fault_det;
   wire fault_inf;
@@ -190,6 +197,12 @@ module wtn_gl_tb;
       .dom_mem_bypass(dom_mem_bypass),
       .dom_tp_en     (dom_tp_en),
       .dom_tp_obs    (dom_tp_obs),
+      .dom_mb_sel    (dom_mb_sel),
+      .dom_mb_addr   (dom_mb_addr),
+      .dom_mb_wdata  (dom_mb_wdata),
+      .dom_mb_we     (dom_mb_we),
+      .dom_mb_re     (dom_mb_re),
+      .dom_mb_rdata  (dom_mb_rdata),
       .ate_si        (ate_si),
       .ate_so        (ate_so),
       .fault_det     (fault_det),
@@ -384,6 +397,23 @@ module wtn_gl_tb;
     end
   end
 
+  // memory BIST is off in every run, so its bus is known and 0 whenever the controls are watched
+  int unsigned bus_unknown = 0;
+  int unsigned bus_set = 0;
+
+  always @(clk_sys) begin
+    #1;
+    if (watching) begin
+      if ($isunknown({dom_mb_sel, dom_mb_addr, dom_mb_wdata, dom_mb_we, dom_mb_re})) begin
+        if (bus_unknown == 0) $display("unknown: memory test bus first at %0t, %s", $time, phase);
+        bus_unknown++;
+      end else if ({dom_mb_sel, dom_mb_addr, dom_mb_wdata, dom_mb_we, dom_mb_re} != '0) begin
+        if (bus_set == 0) $display("memory test bus set first at %0t, %s", $time, phase);
+        bus_set++;
+      end
+    end
+  end
+
   always @(clk_sys) begin
     #1;
     if (watching) begin
@@ -573,6 +603,8 @@ module wtn_gl_tb;
     settle(KNOWN_CYCLES);
     check($sformatf("dom_tp_en known, %0d samples unknown", tp_en_unknown), tp_en_unknown == 0);
     check($sformatf("dom_tp_en 0 outside the test-point session, %0d samples set", tp_en_set), tp_en_set == 0);
+    check($sformatf("memory test bus known, %0d samples unknown", bus_unknown), bus_unknown == 0);
+    check($sformatf("memory test bus 0 with memory BIST off, %0d samples set", bus_set), bus_set == 0);
     next_phase("end");
     watching = 1'b0;
 

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
-# usage: python3 dv/model/gen_random_case.py [--ate | --los | --phase | --tp] --out <folder> <seed> ...
+# usage: python3 dv/model/gen_random_case.py [--ate | --los | --phase | --tp | --mbist] --out <folder> <seed> ...
 #
 # Draws one constrained-random session from each seed and writes its case folder
 # <folder>/random_lbist_<seed> (random_ate_<seed> with --ate, random_los_<seed> with --los,
-# random_phase_<seed> with --phase, random_tp_<seed> with --tp).
+# random_phase_<seed> with --phase, random_tp_<seed> with --tp, random_mbist_<seed> with --mbist).
 #
 # LBIST: case.json, then otp.hex, expect.txt and model.txt of gen_case.py for it, and random.txt,
 # one "<key> <index> <hex value>" per line:
@@ -41,6 +41,18 @@
 #   variant 0 <TP_VARIANTS index>        aim 0 <1 + TP_AIMS index, or 0>
 #   diag_obs <a> <value>                 DIAG_OBS after the diagnostic session, beside diag_word
 #
+# MBIST: a logic session of gen_case.py (logic.json, otp.hex, expect.txt, model.txt) with the memory
+# test on, mbist.txt of gen_mbist_case.py with two runs (run 0 a configuration that the model refuses,
+# run 1 the session, undisturbed), and random_mbist.txt for the same session ended early:
+#   source 0 <MBIST_SOURCES index>       aims 0 <count>
+#   aim <n> <MBIST_AIMS index>           at <n> <planned edge>   slices 0 <slices>   natural 0 <x0>
+#   x0|predict|status|status0|status1|status2|fail_map <n x 0x10000 + a> <value>
+#                                        outcome of end n taken at edge a, for an ABORT completing at a
+#                                        or a wake abort at a. A system reset has no rows: it is first
+#                                        sampled at edge at and returns every register to reset. The
+#                                        watchdog source holds the shift counter from edge at.
+# Seeds from MBIST_END_SEEDS + 1 on are KEYON sessions in which every aim exists, one source each.
+#
 # ATE: case.json, the files of gen_ate_case.py and random_ate.txt, "<key> 0 <hex value>":
 #   tst_half (clk_tst half period in ps), stop (stream line at which clk_tst is parked),
 #   kind (ATE_KINDS), phase (ATE_PHASES), line (stream line of the end cause), wait (clk_sys cycles
@@ -49,9 +61,11 @@
 #   reset rows
 
 import argparse
+import copy
 import functools
 import json
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -60,7 +74,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_ate_case  # noqa: E402
 import gen_case  # noqa: E402
+import gen_mbist_case  # noqa: E402
 import wtn_ate_model as am  # noqa: E402
+import wtn_mbist_model as mb  # noqa: E402
 import wtn_diag_model  # noqa: E402
 import wtn_model as wm  # noqa: E402
 import wtn_sim4  # noqa: E402
@@ -884,6 +900,313 @@ def generate_ate(seed, outdir):
     (outdir / 'random_ate.txt').write_text(''.join(f'{key} 0 {value:x}\n' for key, value in extra))
 
 
+# Memory BIST seeds draw from a stream of their own. A seed's session runs once undisturbed and is
+# then ended early once at every aim that it offers, through the source that goes round with the
+# seed (ABORT, wake abort and system reset, and the watchdog in the end seeds only). The aims put x0
+# (or the first reset edge) in the middle of an item's operations, on the compare edge of a read of
+# a latency-2 memory, so that the read is left uncompared, or in the pause between two
+# slices of a KEYON session while an item runs across it. The watchdog holds the shift counter in
+# the middle of an item or after the last one.
+MBIST_STREAM = 0x3B15
+MBIST_SOURCES = ('abort', 'wake_abort', 'reset', 'watchdog')
+MBIST_AIMS = ('element', 'read', 'boundary', 'complete')
+MBIST_END_SEEDS = 1000
+MBIST_CYCLE_BUDGET = 9000
+MBIST_DRAWS = 400
+MBIST_ROW = 0x10000
+
+# variants of the refused run, one rule broken each
+MBIST_BREAKS = ('seg_words', 'words', 'width', 'latency', 'elements', 'ops', 'read', 'fit')
+
+
+def draw_mbist_session(rng, keyon):
+    while True:
+        launch = rng.random() < 0.25
+        phase = 0 if launch or rng.random() < 0.5 else int(rng.integers(1, wm.GROUP_MASK + 1))
+        pulses = [int(value) for value in rng.integers(1, 5, wm.GROUPS)]
+        capture = wm.Capture(tuple(pulses), int(rng.integers(0, 15)), bool(rng.integers(0, 2)) and not launch,
+                             launch=launch)
+        slices = int(rng.integers(2, 4)) if keyon else 1
+        chain_len = wm.MAX_CHAIN_LEN if rng.random() < 0.3 else int(rng.integers(8, wm.MAX_CHAIN_LEN + 1))
+        most = min(SHORT_CHAIN_PATTERNS, (MBIST_CYCLE_BUDGET // slices - chain_len) // (chain_len + capture.window()))
+        if chain_len < wm.MAX_CHAIN_LEN:
+            most = min(most, SHORT_CHAIN_PATTERNS // slices)
+        most -= most % wm.INTERVAL_PATS
+        if most < wm.MIN_PATS:
+            continue
+        command = 'RUN' if keyon else pick(rng, ('RUN', 'RUN_SLICE'))
+        mode = 'KEYON' if keyon else 'SLICE' if command == 'RUN' else pick(rng, ('SLICE', 'KEYON'))
+        logic = {
+            'command': command,
+            'mode': mode,
+            'slices': slices if keyon else int(rng.integers(1, 33)),
+            'slice': int(rng.integers(0, wm.MAX_SLICES)),
+            'pats': wm.INTERVAL_PATS * int(rng.integers(1, most // wm.INTERVAL_PATS + 1)),
+            'chain_len': chain_len,
+            'stop_on_fail': bool(rng.integers(0, 2)),
+            'capture': {'pulses': pulses, 'group_mask': capture.group_mask, 'stagger': capture.stagger,
+                        'launch': launch},
+            'qch': {'retries': 3, 'retry_wait': 16, 'reset_hold': int(rng.integers(1, 40)), 'wake_abort': False},
+            'qtimeout': 0x10000,
+            'otp': {'base': 4 * int(rng.integers(0, 0x30000 // 4)), 'retries': int(rng.integers(0, 3)),
+                    'pready_timeout': int(rng.integers(1, 17))},
+            'diag': False,
+            'seed': int(rng.integers(1, 1 << 31)),
+        }
+        if phase:
+            logic['shift'] = {'phase': phase}
+        config = config_of(logic)
+        op = gen_case.COMMANDS[command]
+        if not wm.config_errors(config, op):
+            return logic, config, op
+
+
+def draw_program(rng):
+    """March C- or a random program in which every read expects the last write before it."""
+    if rng.random() < 0.3:
+        return 'march_c-'
+    words = []
+    last = None
+    for _ in range(int(rng.integers(1, mb.MAX_ELEMENTS + 1))):
+        count = int(rng.integers(1, mb.MAX_OPS + 1))
+        codes = []
+        for _ in range(count):
+            if last is None or rng.random() < 0.5:
+                codes.append(int(rng.integers(mb.W0, mb.W1 + 1)))
+                last = codes[-1] - mb.W0
+            else:
+                codes.append(last)
+        words.append(mb.Element(int(rng.integers(0, 2)), count, tuple(codes + [mb.R0] * (mb.MAX_OPS - count))).word())
+    return words
+
+
+def seg_words_for(rng, mbist):
+    """A power of two from a drawn start up to the first that gives 32 segments or fewer."""
+    for shift in range(int(rng.integers(0, 13)), 13):
+        if mb.segment_count(replace(mbist, seg_words=1 << shift)) <= mb.MAX_SEGMENTS:
+            return 1 << shift
+    return mb.MAX_WORDS
+
+
+def draw_mbist_fields(rng, config, op, latency_two):
+    for _ in range(MBIST_DRAWS):
+        enable = int(rng.integers(1, 1 << mb.MEMORIES))
+        if latency_two and not enable & 0b0110:
+            enable |= 1 << int(rng.integers(1, 3))
+        memories = {}
+        for memory, descriptor in enumerate(gen_mbist_case.MEMORIES):
+            words = descriptor.words
+            if rng.random() < 0.75:
+                words = max(1, int(2 ** rng.uniform(0, np.log2(descriptor.words))))
+            width = descriptor.width if rng.random() < 0.5 else int(rng.integers(1, descriptor.width + 1))
+            memories[memory] = {'words': words, 'width': width}
+        fields = {'enable': enable, 'stop_on_fail_mbist': bool(rng.random() < 0.3), 'seg_words': 512,
+                  'background': int(rng.integers(0, 2)), 'program': draw_program(rng), 'memories': memories}
+        fields['seg_words'] = seg_words_for(rng, gen_mbist_case.mbist_config(fields))
+        mbist = gen_mbist_case.mbist_config(fields)
+        if not mb.mbist_errors(mbist, config, op):
+            return fields, mbist
+    raise ValueError(f'no memory test fits the session in {MBIST_DRAWS} draws')
+
+
+def draw_mbist_faults(rng, mbist):
+    """Faults of the model's classes inside the descriptors. Memory 0 takes functional writes from the core
+    under test between items, so it gets only faults whose first failure no content changes."""
+    faults = []
+    for _ in range(int(rng.integers(0, 3))):
+        memory = pick(rng, mbist.enabled())
+        descriptor = mbist.memories[memory]
+        kinds = ['stuck', 'address'] if memory == 0 else ['stuck', 'transition', 'coupling', 'address']
+        if descriptor.latency == 2:
+            kinds += ['stage_stuck', 'stage_hold']
+        if mb.address_bits(descriptor.words) == 0:
+            kinds.remove('address')
+        if descriptor.words * descriptor.width < 2 and 'coupling' in kinds:
+            kinds.remove('coupling')
+        kind = pick(rng, kinds)
+        row = int(rng.integers(0, descriptor.words))
+        bit = int(rng.integers(0, descriptor.width))
+        spec = {'kind': kind, 'memory': memory}
+        if kind == 'stuck':
+            spec.update(address=row, bit=bit, value=int(rng.integers(0, 2)))
+        elif kind == 'transition':
+            spec.update(address=row, bit=bit, rising=bool(rng.integers(0, 2)))
+        elif kind == 'coupling':
+            while True:
+                victim = [int(rng.integers(0, descriptor.words)), int(rng.integers(0, descriptor.width))]
+                if victim != [row, bit]:
+                    break
+            spec.update(aggressor=[row, bit], victim=victim, type=pick(rng, ('inversion', 'idempotent', 'state')),
+                        rising=bool(rng.integers(0, 2)), value=int(rng.integers(0, 2)), state=int(rng.integers(0, 2)))
+        elif kind == 'address':
+            spec.update(bit=int(rng.integers(0, mb.address_bits(descriptor.words))), value=int(rng.integers(0, 2)))
+        elif kind == 'stage_stuck':
+            spec.update(bit=bit, value=int(rng.integers(0, 2)))
+        faults.append(spec)
+    return faults
+
+
+def broken_fields(rng, fields, config, op):
+    """The drawn memory test with one rule broken, refused by the model."""
+    for _ in range(MBIST_DRAWS):
+        broken = copy.deepcopy(fields)
+        memory = pick(rng, gen_mbist_case.mbist_config(fields).enabled())
+        rule = pick(rng, MBIST_BREAKS)
+        program = broken['program']
+        words = [element.word() for element in gen_mbist_case.program(program)]
+        if rule == 'seg_words':
+            broken['seg_words'] = pick(rng, (0, 3, 384, 4097, 8191))
+        elif rule == 'words':
+            broken['memories'][memory]['words'] = pick(rng, (0, 4097, 8191))
+        elif rule == 'width':
+            broken['memories'][memory]['width'] = pick(rng, (0, 33, 63))
+        elif rule == 'latency':
+            broken['memories'][memory]['latency'] = pick(rng, (0, 3))
+        elif rule == 'elements':
+            broken['program'] = []
+        elif rule == 'ops':
+            step = int(rng.integers(0, len(words)))
+            words[step] = words[step] & ~0x70 | pick(rng, (0, 5, 6, 7)) << 4
+            broken['program'] = words
+        elif rule == 'read':
+            reads = [(step, index) for step, word in enumerate(words) for index in range((word >> 4) & 7)
+                     if (word >> (8 + 2 * index)) & 3 < mb.W0]
+            if not reads:
+                continue
+            step, index = reads[int(rng.integers(0, len(reads)))]
+            words[step] ^= 1 << (8 + 2 * index)
+            broken['program'] = words
+        else:
+            grow = pick(rng, ('seg_words', 'words'))
+            if grow == 'seg_words' and not mb.is_keyon(config, op):
+                broken['seg_words'] = 1
+            else:
+                for descriptor in broken['memories'].values():
+                    descriptor['words'] = mb.MAX_WORDS
+        if mb.mbist_errors(gen_mbist_case.mbist_config(broken), config, op):
+            return broken
+    raise ValueError('no refused variant of the memory test')
+
+
+def operation_edge(timeline, op_edge):
+    return timeline.shift_edge(op_edge)[3]
+
+
+def mbist_aims(rng, mbist, config, op, slice_index, keyon):
+    """Planned x0 of each aim that the session offers, by aim name."""
+    items = mb.session_items(mbist, config, op, slice_index)
+    timeline = mb.Timeline(config)
+    aims = {}
+    long_items = [item for item in items if len(item.operations) >= 4]
+    if long_items:
+        item = pick(rng, long_items)
+        count = len(item.operations)
+        operation = item.operations[int(rng.integers(count // 4, count - count // 4))]
+        aims['element'] = operation_edge(timeline, operation.edge)
+    reads = [operation for item in items if item.latency == 2 for operation in item.operations
+             if not operation.write]
+    if reads:
+        operation = pick(rng, reads)
+        group = mbist.memories[operation.memory].group
+        aims['read'] = list(timeline.clock_edges(group, operation.edge, operation.edge + 2))[2].edge
+    if keyon:
+        spans = [position for position in range(1, config.slices)
+                 for item in items if item.start <= position * timeline.per_slice < item.end()]
+        if spans:
+            position = pick(rng, spans)
+            last = operation_edge(timeline, position * timeline.per_slice)
+            aims['boundary'] = int(rng.integers(last + 1, timeline.load(position) + 1))
+    if items:
+        aims['complete'] = operation_edge(timeline, items[-1].end())
+    return aims
+
+
+def end_rows(index, mbist, config, op, slice_index, faults, initial, at):
+    rows = []
+    for a in range(max(2, at - ABORT_BEFORE), at + ABORT_AFTER + 1):
+        result = mb.run_session(mbist, config, op, slice_index, faults, initial, abort=a)
+        row = index * MBIST_ROW + a
+        values = {'x0': result.x0, 'predict': result.predict, 'status': result.status_bits() >> 20,
+                  'status0': result.status0(), 'status1': result.status1(), 'status2': result.status2(),
+                  'fail_map': result.fail_map()}
+        rows += [(key, row, value) for key, value in values.items()]
+    return rows
+
+
+def generate_mbist(seed, outdir):
+    rng = np.random.default_rng((MBIST_STREAM, seed))
+    outdir = Path(outdir)
+    outdir.mkdir(parents=True, exist_ok=True)
+    end_seed = seed > MBIST_END_SEEDS
+    source = MBIST_SOURCES[(seed - MBIST_END_SEEDS - 1) % len(MBIST_SOURCES)] if end_seed else \
+        MBIST_SOURCES[(seed - 1) % (len(MBIST_SOURCES) - 1)]
+    keyon = end_seed or rng.random() < 0.5
+    for _ in range(MBIST_DRAWS):
+        logic, config, op = draw_mbist_session(rng, keyon)
+        fields, mbist = draw_mbist_fields(rng, config, op, end_seed or rng.random() < 0.5)
+        aims = mbist_aims(rng, mbist, config, op, logic['slice'], keyon)
+        wanted = ('element', 'read', 'boundary', 'complete') if end_seed else ('element',)
+        if source == 'watchdog':
+            wanted = ('element', 'complete')
+        if all(aim in aims for aim in wanted):
+            break
+    else:
+        raise ValueError(f'no session offers the aims {wanted} in {MBIST_DRAWS} draws')
+    if source == 'wake_abort':
+        logic['qch']['wake_abort'] = True
+
+    # the logic session, fault-free, so that every logic signature matches
+    spec, config, mismatched = gen_mbist_case.logic_session({'logic': logic}, outdir)
+    if mismatched:
+        raise ValueError(f'logic slices {sorted(mismatched)} mismatch')
+    faults = draw_mbist_faults(rng, mbist)
+    initial = int(rng.integers(0, 1 << mb.DATA_WIDTH))
+    model_faults = [gen_mbist_case.parse_fault(fault) for fault in faults]
+    if any(fault.memory == 0 for fault in model_faults) and not mb.content_independent(
+            mbist, config, op, logic['slice'], model_faults):
+        faults = [fault for fault in faults if fault['memory'] != 0]
+        model_faults = [fault for fault in model_faults if fault.memory != 0]
+
+    # run 0 refused, run 1 the session
+    case = {'mbist': {}, 'logic_command': logic['command'], 'logic_slice': logic['slice']}
+    runs = [{**broken_fields(rng, fields, config, op), 'initial': initial, 'trace': False},
+            {**fields, 'faults': faults, 'initial': initial}]
+
+    # gen_mbist_case.py cannot yet list the bus of an item without operations (the address-line test
+    # of a one-word memory), so such a session is checked without its bus trace
+    if not mb.is_keyon(config, op) and any(mb.address_bits(mbist.memories[memory].words) == 0
+                                           for memory in mbist.enabled()):
+        runs[1]['trace'] = False
+    lines = []
+    for index, run in enumerate(runs):
+        run_lines, errors = gen_mbist_case.run_lines(index, run, case, config, mismatched)
+        if bool(errors) != (index == 0):
+            raise ValueError(f'run {index}: model verdict {errors}')
+        lines += run_lines
+    lines.append(f'runs 0 {len(runs):x}')
+    (outdir / 'mbist.txt').write_text('\n'.join(lines) + '\n')
+
+    # ends of the same session
+    natural = wm.K_ENTER + len(wm.run_slices(config, op, logic['slice'])) * wm.slice_length(config)
+    rows = [('source', 0, MBIST_SOURCES.index(source)), ('slices', 0, len(wm.run_slices(config, op, logic['slice']))),
+            ('natural', 0, natural)]
+    ends = [aim for aim in MBIST_AIMS if aim in aims and aim != 'complete']
+    if source == 'watchdog':
+        ends = ['element', 'complete']
+    for index, aim in enumerate(ends):
+        x0 = aims[aim]
+        # a wake abort is taken one edge after the first QACTIVE sample, which the test places at at
+        at = x0 if source == 'reset' else x0 - 3 if source == 'wake_abort' else x0 - 2
+        if source == 'watchdog':
+            at = x0 + 1
+        rows += [('aim', index, MBIST_AIMS.index(aim)), ('at', index, at)]
+        if source in ('abort', 'wake_abort'):
+            rows += end_rows(index, mbist, config, op, logic['slice'], model_faults, initial, at)
+    rows.append(('aims', 0, len(ends)))
+    (outdir / 'random_mbist.txt').write_text(''.join(f'{key} {index:x} {value:x}\n' for key, index, value in rows))
+    (outdir / 'plusargs.txt').write_text(f'+case={outdir}\n')
+
+
 def main(argv):
     parser = argparse.ArgumentParser()
     kinds = parser.add_mutually_exclusive_group()
@@ -891,6 +1214,7 @@ def main(argv):
     kinds.add_argument('--los', action='store_true')
     kinds.add_argument('--phase', action='store_true')
     kinds.add_argument('--tp', action='store_true')
+    kinds.add_argument('--mbist', action='store_true')
     parser.add_argument('--out', required=True)
     parser.add_argument('seeds', type=int, nargs='+')
     args = parser.parse_args(argv[1:])
@@ -901,11 +1225,14 @@ def main(argv):
     wtn_diag_model.defect_cells = functools.lru_cache(maxsize=None)(wtn_diag_model.defect_cells)
     failed = 0
     for seed in args.seeds:
-        family = 'ate' if args.ate else 'los' if args.los else 'phase' if args.phase else 'tp' if args.tp else 'lbist'
+        family = ('ate' if args.ate else 'los' if args.los else 'phase' if args.phase else 'tp' if args.tp
+                  else 'mbist' if args.mbist else 'lbist')
         name = f'random_{family}_{seed}'
         try:
             if args.ate:
                 generate_ate(seed, Path(args.out) / name)
+            elif args.mbist:
+                generate_mbist(seed, Path(args.out) / name)
             else:
                 generate(seed, Path(args.out) / name, args.los, args.phase, args.tp)
         except (wm.XError, wm.ModelError, gen_ate_case.AteCaseError, ValueError) as error:

@@ -1,7 +1,9 @@
++define+WTN_TB_MEM
 -f dv/cut/cut.f
 +incdir+dv/tb
 +incdir+dv/tests/top
 dv/tb/wtn_tb_pkg.sv
+dv/tb/wtn_tb_mem.sv
 dv/tb/wtn_tb_jtag_pkg.sv
 dv/tb/wtn_tb_apb_master.sv
 dv/tb/wtn_tb_otp.sv

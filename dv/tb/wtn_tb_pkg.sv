@@ -294,6 +294,86 @@ package wtn_tb_pkg;
     endfunction
   endclass
 
+  // memories of the domain: memory 0 is the coefficient memory of the core under test, the
+  // others are testbench models, each clocked by dom_clk[MEM_GROUP[m]]
+  localparam int unsigned MEMORIES = 4;
+  localparam int unsigned MEM_WORDS[MEMORIES] = '{32, 4096, 48, 100};
+  localparam int unsigned MEM_WIDTH[MEMORIES] = '{4, 32, 16, 9};
+  localparam int unsigned MEM_LATENCY[MEMORIES] = '{1, 2, 2, 1};
+  localparam int unsigned MEM_GROUP[MEMORIES] = '{0, 1, 2, 3};
+
+  // fault kinds of the memory models and the case files
+  localparam int MF_STUCK = 0;
+  localparam int MF_TRANSITION = 1;
+  localparam int MF_INVERSION = 2;
+  localparam int MF_IDEMPOTENT = 3;
+  localparam int MF_STATE = 4;
+  localparam int MF_ADDRESS = 5;
+  localparam int MF_STAGE_STUCK = 6;
+  localparam int MF_STAGE_HOLD = 7;
+
+  // memory bist status bits
+  localparam int unsigned ST_MBIST_FAIL = 20;
+  localparam logic [31:0] ST_MBIST_MASK = 32'h07F0_0000;
+
+  // march operations and programs
+  localparam int unsigned MB_R0 = 0;
+  localparam int unsigned MB_R1 = 1;
+  localparam int unsigned MB_W0 = 2;
+  localparam int unsigned MB_W1 = 3;
+  localparam int unsigned MB_UP = 0;
+  localparam int unsigned MB_DOWN = 1;
+
+  typedef struct {
+    logic [3:0] enable;
+    bit stop_on_fail;
+    int unsigned seg_words;
+    int unsigned words[MEMORIES];
+    int unsigned width[MEMORIES];
+    int unsigned latency[MEMORIES];
+    int unsigned group[MEMORIES];
+    int unsigned elements;
+    bit background;
+    logic [15:0] element[8];
+  } mbist_cfg_t;
+
+  function automatic logic [15:0] march_element(int unsigned order, int unsigned ops, int unsigned op0,
+                                                int unsigned op1 = 0, int unsigned op2 = 0, int unsigned op3 = 0);
+    return 16'(order & 1) | (16'(ops & 7) << 4) | (16'(op0 & 3) << 8) | (16'(op1 & 3) << 10)
+        | (16'(op2 & 3) << 12) | (16'(op3 & 3) << 14);
+  endfunction
+
+  // reset values, memory descriptors of the domain's memories, every enable clear
+  function automatic mbist_cfg_t default_mbist();
+    mbist_cfg_t mbist;
+    mbist.enable = '0;
+    mbist.stop_on_fail = 0;
+    mbist.seg_words = 512;
+    for (int m = 0; m < MEMORIES; m++) begin
+      mbist.words[m] = MEM_WORDS[m];
+      mbist.width[m] = MEM_WIDTH[m];
+      mbist.latency[m] = MEM_LATENCY[m];
+      mbist.group[m] = MEM_GROUP[m];
+    end
+    mbist.elements = 6;
+    mbist.background = 0;
+    mbist.element = '{16'h0210, 16'h0C20, 16'h0920, 16'h0C21, 16'h0921, 16'h0010, 16'h0000, 16'h0000};
+    return mbist;
+  endfunction
+
+  function automatic logic [31:0] cfg_mbist_word(mbist_cfg_t mbist);
+    return 32'(mbist.enable) | (32'(mbist.stop_on_fail) << 4) | (32'(mbist.seg_words & 16'h1FFF) << 8);
+  endfunction
+
+  function automatic logic [31:0] mbist_mem_word(mbist_cfg_t mbist, int unsigned m);
+    return 32'(mbist.words[m] & 16'h1FFF) | (32'(mbist.width[m] & 63) << 16) | (32'(mbist.latency[m] & 3) << 24)
+        | (32'(mbist.group[m] & 3) << 28);
+  endfunction
+
+  function automatic logic [31:0] mbist_march_word(mbist_cfg_t mbist);
+    return 32'(mbist.elements & 15) | (32'(mbist.background) << 4);
+  endfunction
+
   // xorshift stream for bus-functional models
   function automatic logic [31:0] xorshift(inout logic [31:0] state);
     if (state == 0) state = 32'h2545_F491;

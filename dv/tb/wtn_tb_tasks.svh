@@ -375,3 +375,431 @@
     @(posedge clk_sys);
     while (u_mon.edge_count + 1 < target) @(posedge clk_sys);
   endtask
+
+  // memory bist registers
+  localparam logic [11:0] A_CFG_MBIST = 12'h0A0;
+  localparam logic [11:0] A_MBIST_MEM = 12'h0A4;
+  localparam logic [11:0] A_MBIST_MARCH = 12'h0B4;
+  localparam logic [11:0] A_MBIST_ELEM = 12'h0B8;
+  localparam logic [11:0] A_MBIST_STATUS0 = 12'h0D8;
+  localparam logic [11:0] A_MBIST_STATUS1 = 12'h0DC;
+  localparam logic [11:0] A_MBIST_STATUS2 = 12'h0E0;
+
+  task automatic mbist_write(input mbist_cfg_t mbist);
+    reg_write(A_CFG_MBIST, cfg_mbist_word(mbist));
+    for (int m = 0; m < MEMORIES; m++) reg_write(A_MBIST_MEM + 12'(4 * m), mbist_mem_word(mbist, m));
+    reg_write(A_MBIST_MARCH, mbist_march_word(mbist));
+    for (int k = 0; k < 8; k++) reg_write(A_MBIST_ELEM + 12'(4 * k), 32'(mbist.element[k]));
+  endtask
+
+  // the domain's memories, memory 0 inside the core under test
+  function automatic void mem_fill(int unsigned m, logic [31:0] word);
+    case (m)
+      0: u_cut.u_coef_ram.u_array.fill(word);
+      1: g_mem[1].u_mem.fill(word);
+      2: g_mem[2].u_mem.fill(word);
+      3: g_mem[3].u_mem.fill(word);
+      default: fail($sformatf("no memory %0d", m));
+    endcase
+  endfunction
+
+  function automatic void mem_clear_faults();
+    u_cut.u_coef_ram.u_array.clear_faults();
+    g_mem[1].u_mem.clear_faults();
+    g_mem[2].u_mem.clear_faults();
+    g_mem[3].u_mem.clear_faults();
+  endfunction
+
+  // kind MF_*, row and bit of the cell (the aggressor of a coupling, the bit of an address or read
+  // stage fault), victim row and bit, flag (rising, or the aggressor state) and value
+  function automatic void mem_add_fault(int unsigned m, int kind, int row, int bit_index, int victim_row,
+                                        int victim_bit, int flag, int value);
+    bit ok;
+    case (m)
+      0: ok = u_cut.u_coef_ram.u_array.add_fault(kind, row, bit_index, victim_row, victim_bit, flag, value);
+      1: ok = g_mem[1].u_mem.add_fault(kind, row, bit_index, victim_row, victim_bit, flag, value);
+      2: ok = g_mem[2].u_mem.add_fault(kind, row, bit_index, victim_row, victim_bit, flag, value);
+      3: ok = g_mem[3].u_mem.add_fault(kind, row, bit_index, victim_row, victim_bit, flag, value);
+      default: ok = 0;
+    endcase
+    if (!ok) fail($sformatf("memory %0d cannot take fault kind %0d row %0d bit %0d", m, kind, row, bit_index));
+  endfunction
+
+  function automatic void mem_record(bit on);
+    if (on) begin
+      u_cut.u_coef_ram.u_array.start_recording();
+      g_mem[1].u_mem.start_recording();
+      g_mem[2].u_mem.start_recording();
+      g_mem[3].u_mem.start_recording();
+    end else begin
+      u_cut.u_coef_ram.u_array.stop_recording();
+      g_mem[1].u_mem.stop_recording();
+      g_mem[2].u_mem.stop_recording();
+      g_mem[3].u_mem.stop_recording();
+    end
+  endfunction
+
+  // clock edges with the select set, and the reads and writes among them, since mem_record(1)
+  function automatic void mem_counts(int unsigned m, output longint unsigned edges, output longint unsigned reads,
+                                     output longint unsigned writes);
+    case (m)
+      0: begin
+        edges = u_cut.u_coef_ram.u_array.bus_edges;
+        reads = u_cut.u_coef_ram.u_array.bus_reads;
+        writes = u_cut.u_coef_ram.u_array.bus_writes;
+      end
+      1: begin
+        edges = g_mem[1].u_mem.bus_edges;
+        reads = g_mem[1].u_mem.bus_reads;
+        writes = g_mem[1].u_mem.bus_writes;
+      end
+      2: begin
+        edges = g_mem[2].u_mem.bus_edges;
+        reads = g_mem[2].u_mem.bus_reads;
+        writes = g_mem[2].u_mem.bus_writes;
+      end
+      default: begin
+        edges = g_mem[3].u_mem.bus_edges;
+        reads = g_mem[3].u_mem.bus_reads;
+        writes = g_mem[3].u_mem.bus_writes;
+      end
+    endcase
+  endfunction
+
+  typedef struct {
+    longint half;
+    bit we;
+    bit re;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    bit open_word;
+  } mb_sample_t;
+
+  function automatic void mem_samples(int unsigned m, ref mb_sample_t samples[$]);
+    samples.delete();
+    case (m)
+      0: foreach (u_cut.u_coef_ram.u_array.samples[n]) samples.push_back(mem_sample(u_cut.u_coef_ram.u_array.samples[n].half,
+          u_cut.u_coef_ram.u_array.samples[n].we, u_cut.u_coef_ram.u_array.samples[n].re,
+          u_cut.u_coef_ram.u_array.samples[n].addr, u_cut.u_coef_ram.u_array.samples[n].wdata));
+      1: foreach (g_mem[1].u_mem.samples[n]) samples.push_back(mem_sample(g_mem[1].u_mem.samples[n].half,
+          g_mem[1].u_mem.samples[n].we, g_mem[1].u_mem.samples[n].re, g_mem[1].u_mem.samples[n].addr,
+          g_mem[1].u_mem.samples[n].wdata));
+      2: foreach (g_mem[2].u_mem.samples[n]) samples.push_back(mem_sample(g_mem[2].u_mem.samples[n].half,
+          g_mem[2].u_mem.samples[n].we, g_mem[2].u_mem.samples[n].re, g_mem[2].u_mem.samples[n].addr,
+          g_mem[2].u_mem.samples[n].wdata));
+      default: foreach (g_mem[3].u_mem.samples[n]) samples.push_back(mem_sample(g_mem[3].u_mem.samples[n].half,
+          g_mem[3].u_mem.samples[n].we, g_mem[3].u_mem.samples[n].re, g_mem[3].u_mem.samples[n].addr,
+          g_mem[3].u_mem.samples[n].wdata));
+    endcase
+  endfunction
+
+  function automatic mb_sample_t mem_sample(longint half, bit we, bit re, logic [11:0] addr, logic [31:0] wdata);
+    mb_sample_t sample;
+    sample.half = half;
+    sample.we = we;
+    sample.re = re;
+    sample.addr = addr;
+    sample.wdata = wdata;
+    sample.open_word = 0;
+    return sample;
+  endfunction
+
+  // A memory BIST case (gen_mbist_case.py) is a folder with mbist.txt, and with the logic case's
+  // otp.hex and expect.txt when the case carries its own logic session. Runs are numbered from 0.
+  typedef struct {
+    int memory;
+    int kind;
+    int row;
+    int bit_index;
+    int victim_row;
+    int victim_bit;
+    int flag;
+    int value;
+  } mb_fault_t;
+
+  int unsigned mb_runs;
+  logic [31:0] mb_run_words[int][6];
+  logic [31:0] mb_regs[int][logic [11:0]];
+  logic [31:0] mb_initial[int][MEMORIES];
+  mb_fault_t mb_faults[int][$];
+  longint unsigned mb_expect[int][string];
+  mb_sample_t mb_trace[int][$];
+  bit mb_traced[int];
+  bit mb_case_loaded;
+
+  task automatic load_mbist_case(input string dir);
+    int file;
+    string line;
+    string key;
+    longint unsigned f[9];
+    int fields;
+    int expected;
+    int run;
+    mb_fault_t fault;
+    mb_sample_t sample;
+    file = $fopen({dir, "/mbist.txt"}, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s/mbist.txt", dir));
+      return;
+    end
+    mb_runs = 0;
+    // the field count of each key is fixed, because $sscanf may not count a short line
+    while ($fgets(line, file)) begin
+      if ($sscanf(line, "%s", key) != 1) continue;
+      case (key)
+        "run": expected = 8;
+        "mbreg", "initial", "edges", "reads", "writes": expected = 4;
+        "fault": expected = 10;
+        "sel": expected = 9;
+        default: expected = 3;
+      endcase
+      f = '{default: 0};
+      case (expected)
+        3: fields = $sscanf(line, "%s %h %h", key, f[0], f[1]);
+        4: fields = $sscanf(line, "%s %h %h %h", key, f[0], f[1], f[2]);
+        8: fields = $sscanf(line, "%s %h %h %h %h %h %h %h", key, f[0], f[1], f[2], f[3], f[4], f[5], f[6]);
+        9: fields = $sscanf(line, "%s %h %h %h %h %h %h %h %h", key, f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]);
+        default:
+        fields = $sscanf(line, "%s %h %h %h %h %h %h %h %h %h", key, f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8]);
+      endcase
+      if (fields != expected) break;
+      run = int'(f[0]);
+      case (key)
+        "run": for (int n = 0; n < 6; n++) mb_run_words[run][n] = f[n+1];
+        "mbreg": mb_regs[run][12'(f[1])] = f[2];
+        "initial": mb_initial[run][f[1]] = f[2];
+        "fault": begin
+          fault = '{int'(f[1]), int'(f[2]), int'(f[3]), int'(f[4]), int'(f[5]), int'(f[6]), int'(f[7]), int'(f[8])};
+          mb_faults[run].push_back(fault);
+        end
+        "edges", "reads", "writes": mb_expect[run][$sformatf("%s%0d", key, f[1])] = f[2];
+        "sel": begin
+          sample = '{longint'(f[2]), f[3][0], f[4][0], 12'(f[5]), 32'(f[6]), f[7][0]};
+          mb_trace[run * MEMORIES + int'(f[1])].push_back(sample);
+          mb_traced[run] = 1;
+        end
+        "runs": mb_runs = f[1];
+        default: mb_expect[run][key] = f[1];
+      endcase
+    end
+    if (!$feof(file)) fail($sformatf("%s/mbist.txt: unparsed line '%s'", dir, line));
+    $fclose(file);
+    if (mb_runs == 0) fail($sformatf("%s/mbist.txt: no runs", dir));
+    mb_case_loaded = mb_runs > 0;
+  endtask
+
+  // +mbist_case, and +case for the logic session when the test has not loaded one
+  task automatic need_mbist_case(output bit ok);
+    string dir;
+    ok = 0;
+    if (!$value$plusargs("mbist_case=%s", dir)) begin
+      fail("this test needs +mbist_case=<folder> from the reference model");
+      return;
+    end
+    load_mbist_case(dir);
+    if (!case_loaded) begin
+      if (!$value$plusargs("case=%s", dir)) begin
+        fail("this test needs +case=<folder> with the logic session of its memory BIST case");
+        return;
+      end
+      load_case(dir);
+    end
+    ok = mb_case_loaded && case_loaded;
+  endtask
+
+  function automatic longint unsigned mb_value(int run, string key);
+    if (!mb_expect.exists(run) || !mb_expect[run].exists(key)) begin
+      fail($sformatf("memory BIST case: run %0d has no %s", run, key));
+      return 0;
+    end
+    return mb_expect[run][key];
+  endfunction
+
+  // session configuration of a run, from its register words and the logic case
+  function automatic session_cfg_t mb_run_cfg(int run);
+    session_cfg_t cfg;
+    logic [31:0] word;
+    cfg = default_cfg();
+    word = mb_run_words[run][1];
+    cfg.mode = word[1:0];
+    cfg.stop_on_fail = word[2];
+    cfg.slices = word[9:4];
+    cfg.pats = word[20:10];
+    cfg.chain_len = word[31:24];
+    word = mb_run_words[run][2];
+    for (int g = 0; g < 4; g++) cfg.pulses[g] = word[4*g+:4];
+    cfg.group_mask = word[19:16];
+    cfg.stagger = word[20];
+    cfg.launch = word[21];
+    cfg.phase = mb_run_words[run][3][3:0];
+    cfg.tp_enable = mb_run_words[run][4][0];
+    cfg.diag_enable = mb_run_words[run][5][0];
+    if (case_regs.exists(A_CFG_QCH)) begin
+      word = case_regs[A_CFG_QCH];
+      cfg.qch_retries = word[3:0];
+      cfg.retry_wait = word[15:8];
+      cfg.reset_hold = word[23:16];
+      cfg.wake_abort = word[31];
+    end
+    if (case_regs.exists(A_CFG_OTP)) begin
+      cfg.otp_retries = case_regs[A_CFG_OTP][3:0];
+      cfg.pready_timeout = case_regs[A_CFG_OTP][15:8];
+    end
+    if (case_regs.exists(A_CFG_OTP_BASE)) cfg.otp_base = case_regs[A_CFG_OTP_BASE];
+    if (case_regs.exists(A_CFG_QTIMEOUT)) cfg.qtimeout = case_regs[A_CFG_QTIMEOUT];
+    return cfg;
+  endfunction
+
+  // registers, memory contents and faults of a run
+  task automatic mb_run_setup(input int run);
+    reg_write(A_CFG_SESSION, mb_run_words[run][1]);
+    reg_write(A_CFG_CAPTURE, mb_run_words[run][2]);
+    reg_write(A_CFG_SHIFT, mb_run_words[run][3]);
+    reg_write(A_CFG_TP, mb_run_words[run][4]);
+    reg_write(A_CFG_DIAG, mb_run_words[run][5]);
+    foreach (mb_regs[run][addr]) reg_write(addr, mb_regs[run][addr]);
+    mem_clear_faults();
+    for (int m = 0; m < MEMORIES; m++) mem_fill(m, mb_initial[run][m]);
+    foreach (mb_faults[run][n])
+      mem_add_fault(mb_faults[run][n].memory, mb_faults[run][n].kind, mb_faults[run][n].row,
+                    mb_faults[run][n].bit_index, mb_faults[run][n].victim_row, mb_faults[run][n].victim_bit,
+                    mb_faults[run][n].flag, mb_faults[run][n].value);
+  endtask
+
+  // Memory 0 and memories written by mem_junk take functional writes before an item, so a case
+  // with faults there must give the same first failure whatever the memory holds.
+  function automatic void mb_content_rule(int run, string what);
+    bit touched;
+    touched = 0;
+    foreach (mb_faults[run][n]) if (mb_faults[run][n].memory == 0 || mem_junk) touched = 1;
+    if (touched) check(mb_value(run, "content_free") == 1,
+                       {what, ": faults on a memory with functional writes need a content-free first failure"});
+  endfunction
+
+  // one session of a run, from the command to its end
+  task automatic mb_case_session(input int run, input string what);
+    session_cfg_t cfg;
+    logic error;
+    longint unsigned done_edge;
+    logic [31:0] cmd;
+    int unsigned op;
+    int unsigned slice;
+    int unsigned slices;
+    cfg = mb_run_cfg(run);
+    cmd = mb_run_words[run][0];
+    op = cmd[3:0];
+    slice = cmd[12:8];
+    slices = op == OP_RUN && cfg.mode == 1 ? cfg.slices : 1;
+    mb_run_setup(run);
+    mb_content_rule(run, what);
+    clear_irq();
+    reg_write(A_FAULT, 32'h3);
+    if (mb_value(run, "refused")) begin
+      command(op, slice, error, done_edge);
+      check(error, {what, ": command accepted, the model refuses it"});
+      expect_err(ERR_CFG, what);
+      return;
+    end
+    expect_tp_slices(cfg, int'(mb_value(run, "first_slice")), slices);
+    u_mon.arm();
+    mem_record(1);
+    command(op, slice, error, done_edge);
+    check(!error, {what, ": command refused"});
+    wait_done(longint'(mb_value(run, "predict")) + 100000);
+    u_mon.disarm();
+    mem_record(0);
+    mb_case_results(run, cfg, slices, what);
+  endtask
+
+  // results of a run against the model
+  task automatic mb_case_results(input int run, input session_cfg_t cfg, input int unsigned slices, input string what);
+    logic [31:0] value;
+    logic [63:0] misr;
+    longint det;
+    longint x0;
+    longint unsigned last_slice;
+    bit stopped;
+    x0 = longint'(mb_value(run, "x0"));
+    stopped = x0 < K_ENTER + slices * longint'(slice_length(cfg));
+    check_cycles(longint'(mb_value(run, "predict")), what);
+    u_mon.verify_timeline(cfg, slices, x0, what);
+    if (!stopped) u_mon.verify_windows(cfg, what);
+
+    reg_read(A_STATUS, value);
+    check_eq(value & ST_MBIST_MASK, mb_value(run, "status") << ST_MBIST_FAIL, {what, ": STATUS.MBIST_FAIL and MBIST_SEGS"});
+    check_eq(value[ST_PASS], mb_value(run, "pass"), {what, ": STATUS.PASS"});
+    check_eq(value[ST_FAIL], mb_value(run, "fail"), {what, ": STATUS.FAIL"});
+    check_eq(value[ST_DONE], 1, {what, ": STATUS.DONE"});
+    reg_read(A_FAIL_MAP, value);
+    check_eq(value, mb_value(run, "fail_map"), {what, ": FAIL_MAP"});
+    reg_read(A_MBIST_STATUS0, value);
+    check_eq(value, mb_value(run, "status0"), {what, ": MBIST_STATUS0"});
+    reg_read(A_MBIST_STATUS1, value);
+    check_eq(value, mb_value(run, "status1"), {what, ": MBIST_STATUS1"});
+    reg_read(A_MBIST_STATUS2, value);
+    check_eq(value, mb_value(run, "status2"), {what, ": MBIST_STATUS2"});
+    expect_fault({1'b0, 1'(mb_value(run, "fail"))}, what);
+
+    // fault_det from the first failing compare to its deadline
+    if (mb_value(run, "fault_det_by") != 0) begin
+      det = u_mon.find(u_mon.T_DET, 1'b1, u_mon.edge0);
+      $display("%s: first failing compare at edge %0d, fault_det at edge %0d, deadline %0d", what,
+               mb_value(run, "first_edge"), det - longint'(u_mon.edge0), mb_value(run, "fault_det_by"));
+      check(det >= 0 && det >= longint'(u_mon.edge0 + mb_value(run, "first_edge"))
+            && det <= longint'(u_mon.edge0 + mb_value(run, "fault_det_by")), {what, ": fault_det within its deadline"});
+    end
+
+    // logic signature of the last slice run
+    last_slice = mb_value(run, "last_slice");
+    read_misr(misr);
+    if (!model_signature.exists(int'(last_slice))) fail($sformatf("%s: logic case has no signature of slice %0d", what,
+                                                                  last_slice));
+    else check_eq(misr, model_signature[int'(last_slice)], $sformatf("%s: MISR vs model, slice %0d", what, last_slice));
+    mb_check_bus(run, what);
+  endtask
+
+  // the bus as each memory sampled it with its select set, against the model
+  function automatic void mb_check_bus(int run, string what);
+    mb_sample_t seen[$];
+    mb_sample_t want;
+    longint unsigned edges;
+    longint unsigned reads;
+    longint unsigned writes;
+    longint offset;
+    int errors;
+    offset = 2 * longint'(u_mon.edge0);
+    for (int m = 0; m < MEMORIES; m++) begin
+      mem_counts(m, edges, reads, writes);
+      if (!mb_regs[run][A_CFG_MBIST][m]) begin
+        check_eq(edges, 0, $sformatf("%s: memory %0d, not enabled, never selected", what, m));
+        continue;
+      end
+      check_eq(edges, mb_value(run, $sformatf("edges%0d", m)), $sformatf("%s: memory %0d edges selected", what, m));
+      check_eq(reads, mb_value(run, $sformatf("reads%0d", m)), $sformatf("%s: memory %0d reads", what, m));
+      check_eq(writes, mb_value(run, $sformatf("writes%0d", m)), $sformatf("%s: memory %0d writes", what, m));
+      if (!mb_traced.exists(run)) continue;
+      mem_samples(m, seen);
+      errors = 0;
+      for (int n = 0; n < mb_trace[run * MEMORIES + m].size() || n < seen.size(); n++) begin
+        if (n >= seen.size() || n >= mb_trace[run * MEMORIES + m].size()) begin
+          errors++;
+          if (errors <= 4)
+            fail($sformatf("%s: memory %0d sampled its select at %0d edges, the model at %0d", what, m, seen.size(),
+                           mb_trace[run * MEMORIES + m].size()));
+          break;
+        end
+        want = mb_trace[run * MEMORIES + m][n];
+        if (seen[n].half != want.half + offset || seen[n].we != want.we || seen[n].re != want.re
+            || seen[n].addr != want.addr || seen[n].wdata != want.wdata) begin
+          errors++;
+          if (errors <= 4)
+            fail($sformatf("%s: memory %0d sample %0d: half period %0d we %b re %b addr 0x%03h wdata 0x%08h, model half period %0d we %b re %b addr 0x%03h wdata 0x%08h%s",
+                           what, m, n, seen[n].half - offset, seen[n].we, seen[n].re, seen[n].addr, seen[n].wdata,
+                           want.half, want.we, want.re, want.addr, want.wdata,
+                           want.open_word ? " (the word a read expects)" : ""));
+        end
+      end
+      check(errors == 0, $sformatf("%s: memory %0d bus trace, %0d samples", what, m, seen.size()));
+    end
+    check_eq(mb_rule_errors, 0, {what, ": bus rules"});
+  endfunction

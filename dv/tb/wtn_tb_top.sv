@@ -63,6 +63,14 @@ module wtn_tb_top;
   logic [31:0] dom_tp_obs;
   logic [31:0] cut_tp_obs;
 
+  // memory test bus
+  logic [MEMORIES-1:0] dom_mb_sel;
+  logic [11:0] dom_mb_addr;
+  logic [31:0] dom_mb_wdata;
+  logic dom_mb_we;
+  logic dom_mb_re;
+  logic [31:0] dom_mb_rdata;
+
   logic fault_det;
   logic fault_inf;
   logic irq;
@@ -122,6 +130,12 @@ module wtn_tb_top;
       .dom_tp_en     (dom_tp_en),
       .dom_tp_obs    (dom_tp_obs),
       .dom_so        (dom_so),
+      .dom_mb_sel    (dom_mb_sel),
+      .dom_mb_addr   (dom_mb_addr),
+      .dom_mb_wdata  (dom_mb_wdata),
+      .dom_mb_we     (dom_mb_we),
+      .dom_mb_re     (dom_mb_re),
+      .dom_mb_rdata  (dom_mb_rdata),
       .ate_si        (ate_si),
       .ate_so        (ate_so),
       .fault_det     (fault_det),
@@ -144,8 +158,133 @@ module wtn_tb_top;
       .fn_in         (fn_in),
       .fn_out        (fn_out),
       .x_mem_data    (x_mem_data),
-      .x_probe       (x_probe)
+      .x_probe       (x_probe),
+      .coef_mb_sel   (dom_mb_sel[0]),
+      .mb_addr       (dom_mb_addr),
+      .mb_wdata      (dom_mb_wdata),
+      .mb_we         (dom_mb_we),
+      .mb_re         (dom_mb_re),
+      .coef_mb_rdata (mem_rdata[0])
   );
+
+  // Memories 1 to 3 of the domain. Their functional ports stay idle unless a test sets mem_junk,
+  // which writes seed-drawn words at random in test mode, between the memory test's items.
+  logic [31:0] mem_rdata[MEMORIES];
+  logic [3:0] mem_clock;
+  bit mem_junk;
+  logic [31:0] junk_state = 32'h1;
+  logic junk_we[MEMORIES];
+  logic [11:0] junk_addr[MEMORIES];
+  logic [31:0] junk_data[MEMORIES];
+
+  for (genvar m = 1; m < MEMORIES; m++) begin : g_mem
+    wtn_tb_mem #(
+        .WORDS  (MEM_WORDS[m]),
+        .WIDTH  (MEM_WIDTH[m]),
+        .LATENCY(MEM_LATENCY[m])
+    ) u_mem (
+        .clk     (dom_clk[MEM_GROUP[m]]),
+        .scan_en (dom_se),
+        .mb_sel  (dom_mb_sel[m]),
+        .mb_addr (dom_mb_addr),
+        .mb_wdata(dom_mb_wdata),
+        .mb_we   (dom_mb_we),
+        .mb_re   (dom_mb_re),
+        .mb_rdata(mem_rdata[m]),
+        .fn_we   (junk_we[m]),
+        .fn_waddr(junk_addr[m]),
+        .fn_wdata(MEM_WIDTH[m]'(junk_data[m])),
+        .fn_raddr(12'h0),
+        .fn_rdata()
+    );
+  end
+
+  for (genvar m = 0; m < MEMORIES; m++) begin : g_mem_clock
+    assign mem_clock[m] = dom_clk[MEM_GROUP[m]];
+  end
+
+  always @(negedge clk_sys) begin
+    for (int m = 1; m < MEMORIES; m++) begin
+      junk_we[m] <= mem_junk && dom_test_mode && xorshift(junk_state) < 32'h4000_0000;
+      junk_addr[m] <= 12'(xorshift(junk_state) % MEM_WORDS[m]);
+      junk_data[m] <= xorshift(junk_state);
+    end
+  end
+
+  always_comb begin
+    dom_mb_rdata = '0;
+    for (int m = 0; m < MEMORIES; m++) if (dom_mb_sel[m]) dom_mb_rdata |= mem_rdata[m];
+  end
+
+  // Bus rules. Every clk_sys edge of either kind keeps the bus one a quarter period after it in
+  // mb_after, by half period. A memory edge at half period h must then see the values of h - 1 and
+  // h - 2, because each value is set at an edge of its own kind at least a period before.
+  typedef struct packed {
+    logic [MEMORIES-1:0] sel;
+    logic we;
+    logic re;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+  } mb_bus_t;
+
+  mb_bus_t mb_after[4];
+  bit mb_timing_check = 1'b1;
+  longint unsigned mb_rule_errors;
+  longint unsigned mb_timing_checks;
+  longint unsigned mb_active_edges;
+
+  function automatic longint half_now();
+    return (longint'($realtime) + SYS_HALF / 2) / SYS_HALF + 1;
+  endfunction
+
+  function automatic mb_bus_t mb_bus_now();
+    return '{dom_mb_sel, dom_mb_we, dom_mb_re, dom_mb_addr, dom_mb_wdata};
+  endfunction
+
+  function automatic void mb_rule_error(string message);
+    mb_rule_errors++;
+    if (mb_rule_errors <= 8) fail(message);
+  endfunction
+
+  always @(clk_sys) begin
+    mb_bus_t bus;
+    longint half;
+    half = half_now();
+    #(SYS_HALF / 2);
+    bus = mb_bus_now();
+    mb_after[half%4] = bus;
+    if (armed && rst_sys_n) begin
+      if (!$onehot0(bus.sel)) mb_rule_error($sformatf("dom_mb_sel %b has more than one bit set", bus.sel));
+      if (bus.sel == '0 && (bus.we || bus.re || bus.addr != '0 || bus.wdata != '0))
+        mb_rule_error($sformatf("memory bus not 0 with dom_mb_sel 0: we %b re %b addr 0x%03h wdata 0x%08h", bus.we,
+                                bus.re, bus.addr, bus.wdata));
+      if (bus.we && bus.re) mb_rule_error("dom_mb_we and dom_mb_re both set");
+      if (bus.sel != '0 && !dom_test_mode) mb_rule_error($sformatf("dom_mb_sel %b outside test mode", bus.sel));
+    end
+    if (bus.sel != '0) mb_active_edges++;
+  end
+
+  for (genvar m = 0; m < MEMORIES; m++) begin : g_mb_timing
+    always @(posedge mem_clock[m]) begin
+      mb_bus_t seen;
+      mb_bus_t one;
+      mb_bus_t two;
+      longint half;
+      half = half_now();
+      seen = mb_bus_now();
+      one = mb_after[(half-1)%4];
+      two = mb_after[(half-2)%4];
+      if (armed && rst_sys_n && mb_timing_check) begin
+        mb_timing_checks++;
+        if (seen.sel[m] !== one.sel[m] || seen.sel[m] !== two.sel[m])
+          mb_rule_error($sformatf("memory %0d at half period %0d: select %b, %b and %b over the last period", m, half,
+                                  two.sel[m], one.sel[m], seen.sel[m]));
+        else if (seen.sel[m] && (seen !== one || seen !== two))
+          mb_rule_error($sformatf("memory %0d at half period %0d: bus 0x%0h, not held a period (0x%0h, 0x%0h)", m,
+                                  half, seen, two, one));
+      end
+    end
+  end
 
   // x sources, redrawn every cycle; functional inputs stay idle outside isolation
   always @(negedge clk_sys) begin
@@ -355,6 +494,8 @@ module wtn_tb_top;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     x_state = seed * 32'h9E37_79B9 + 1;
+    junk_state = seed * 32'h27D4_EB2F + 11;
+    mem_junk = $test$plusargs("mem_junk");
     tp_obs_state = seed * 32'h85EB_CA6B + 7;
     u_apb.seed(seed * 7 + 3, 3);
     u_otp.seed(seed * 13 + 5, 2);

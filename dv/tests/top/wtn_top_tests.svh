@@ -247,4 +247,8 @@
     end
   end
 
+  // memory bist
+  `include "t_mbist.svh"
+  `include "t_mbist_ctl.svh"
+
 `undef WTN_TEST
