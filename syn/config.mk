@@ -20,15 +20,16 @@ export ABC_CLOCK_PERIOD_IN_PS = 15625
 export CORNERS = slow fast
 
 # floorplan
-# A fixed 1740 x 1100 um die with the core 20 um inside it, room for the platform's power ring
+# A fixed 1740 x 1799.3 um die with the core 20 um inside it, room for the platform's power ring
 # (4.5 um offset, two 5 um rings 2 um apart, 16.5 um in all). The three 784.48 x 118.78 um
 # RAM macros sit at the core edges with their pins (all on the lower edge, Metal2) facing the
 # core: two side by side along the top, one mirrored in the lower left corner (syn/macros.tcl).
-# That leaves a 1700 um wide band about 770 um high, and the lower right corner, to the
-# standard cells: about 1.5 mm2 for some 0.5 mm2 of cells. At 900 um high the band was 54 %
-# full and global routing overflowed in the lower right corner after the antenna repair.
-export DIE_AREA = 0 0 1740 1100
-export CORE_AREA = 20 20 1720 1080
+# That leaves a 1700 um wide band about 1,470 um high, and the lower right corner, to the
+# standard cells. Memory BIST raised the synthesized cell area from 0.83 to 1.32 mm2, and on
+# the 1100 um die global placement found the cells at 133 % of the free core, so the die grew
+# by 185 rows of 3.78 um, which keeps the upper macros on a row.
+export DIE_AREA = 0 0 1740 1799.3
+export CORE_AREA = 20 20 1720 1779.3
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macros.tcl
 # The halo is also the distance syn/tapcell.tcl cuts the rows back from each macro, so the
 # cells keep clear of the macro pins; 20 um is well above the 14 um under which a row beside a
