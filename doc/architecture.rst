@@ -74,7 +74,7 @@ wtn_ate     tester,   ATE framer: start code, pattern periods, tst_shift, captur
 wtn_dec     tester    Injection of the eight ATE channels at stages 8k of the shared PRPG,
                       and the framer's clear and step passed on to it. No state.
 wtn_cmp     tester    Pattern mask word, static ATE mask and the 160-to-8 XOR compactor.
-wtn_mbist   system    Memory BIST. Specified, not built (see Memory BIST).
+wtn_mbist   system    March and address-line tests on the memory test bus.
 ==========  ========  ==================================================================
 
 The wrappers are wtn_sync (level synchronizer), wtn_sync_pulse (toggle pulse
@@ -493,9 +493,8 @@ clk_mux_tst are timed.
 Memory BIST
 -----------
 
-Memory BIST is specified for the second release and is not built yet, so this
-section is the plan for it. wtn_mbist will be a unit of the system domain, on
-clk_sys and the synchronized system reset. It issues the March program and the
+wtn_mbist is a unit of the system domain, on clk_sys and the synchronized
+system reset. It issues the March program and the
 address-line tests of the interface specification on the memory test bus and
 compares the read data. It takes its timing from the sequencer's shift strobes
 and the clock controller's group pulses, so it needs no clock of its own and
@@ -504,9 +503,9 @@ no crossing, and it holds no RAM.
 ==============  ===================  ============================================================
 Interface       Units                Carries
 ==============  ===================  ============================================================
-wtn_mbist_if    wtn_seq, wtn_mbist   From wtn_seq the session start with its kind and slice index, the shift strobe of each operation edge, the slice loads and x0. Back to it the failing-compare event, the stop request of STOP_ON_FAIL and the end of the last item.
-wtn_occ_if      wtn_occ, wtn_mbist   The pulse of each group at each clk_sys edge, rising and falling, so that the compare pipeline counts the clock edges of the selected memory, capture pulses included.
-wtn_ctrl_if     wtn_acc, wtn_mbist   The memory BIST registers in cfg, and back MBIST_STATUS0 to MBIST_STATUS2, STATUS.MBIST_SEGS and the fault event that sets FAULT.DET.
+wtn_mbist_if    wtn_seq, wtn_mbist   From wtn_seq the session start with its kind and segment n, the results clear, the shift strobe of each operation edge and an early copy one cycle ahead of it, the slice loads with their index and the exit two edges ahead of x0. Back to it the failing-compare event with its slice, the stop request of STOP_ON_FAIL and the end of the last item.
+wtn_occ_if      wtn_occ, wtn_mbist   The capture pulse of each group at the edge that ends the cycle, and the same one cycle earlier (capture_early), so that the compare pipeline counts the capture pulses of the selected memory and the bus of a falling-phase memory is cleared on the rising edge before them.
+wtn_ctrl_if     wtn_acc, wtn_mbist   The memory BIST registers and CFG_SHIFT.PHASE in cfg, and back STATUS.MBIST_FAIL and MBIST_STATUS0 to MBIST_STATUS2. wtn_seq gives STATUS.MBIST_SEGS and sets FAULT.DET from the failing-compare event.
 ==============  ===================  ============================================================
 
 wtn_seq_predict gains the configuration checks. wtn_pkg gains the addresses and
@@ -519,12 +518,21 @@ it takes the memory's group, phase, width and latency. The address counter runs
 up or down between a base and a bound, which for a segment follow from n by
 shifts, and the element and operation counters step through MBIST_ELEM0 to
 MBIST_ELEM7. The written and expected words come from the background, which for
-the checkerboard is address bit 0 XOR bit 0 of the data bit's index. The bus is
-driven from registers on the rising clk_sys edge, with a second set on the
-falling edge for a falling-phase group. For such a memory the issue logic works
-one cycle ahead, from an early copy of the shift strobe that the window counters
-of wtn_seq can give, and the falling-edge registers launch the bus half a period
-later.
+the checkerboard is address bit 0 XOR bit 0 of the data bit's index. An issue register takes the bus value of an operation edge at the clk_sys edge
+two edges before it, from the early shift strobe. Every bus line is the XOR of a
+rising-edge and a falling-edge register, and at each edge the register of that
+edge's kind either holds or takes the issue register XOR the other one, so
+every change of a line is launched by one flop on the edge kind that the launch
+rule of the interface specification asks for. The two never change at one
+edge, so the XOR does not glitch. For a rising-phase memory the rising register
+moves every cycle. For a falling-phase memory the falling register moves one
+period before each shift pulse, and the rising register only in the cycle
+before a capture pulse of its group (from capture_early) and after the exit, so
+over a window without pulses of its group the lines hold. Each select bit makes
+the same choice from its memory's phase. A cleared bus keeps the phase and group
+of the memory that it deselects, so the select and the shared lines of that
+memory fall on the same edge. The shared lines are also forced to 0 at the
+outputs while no select bit is set.
 
 Reads in flight sit in a two-entry pipeline with their expected word, width mask
 and position. It advances at each clock edge of the selected memory's group as
@@ -537,8 +545,8 @@ three edges of the compare edge. A failure at the last shift edge of a slice
 therefore still ends a STOP_ON_FAIL session at the next slice load, four edges
 later. The first-failure registers and FAULT.DET are set within the eight
 cycles that the specification allows. x0 clears the issue enable in the cycle
-in which it is decided, and the synchronized system reset clears the bus
-registers.
+in which it is decided. The synchronized system reset holds the bus at 0 while
+it clears the two bus registers, which it reaches on different edges.
 
 The checks sit in wtn_seq_predict beside the existing ones and use its five
 stages, so the verdict comes in the same cycle as before. Stage 1 takes the
@@ -652,9 +660,28 @@ reached by its slice index, STOP_ON_FAIL, ABORT, QACTIVE, the watchdog and a
 system reset during an item (bus idle and isolation within the abort limit), a
 diagnostic rerun started by a logic mismatch only and running no memory test,
 and the tests of the earlier releases with every enable clear. A bound checker,
-wtn_mbist_chk, asserts that dom_mb_sel has at most one bit set, that the bus is
-0 while it is 0 and that no operation comes outside the operation edges or at
-or after x0, and the formal target proves the same properties at small sizes.
+wtn_mbist_chk, asserts at both clk_sys edges that dom_mb_sel has at most one
+bit set, that the bus is 0 while it is 0, in reset, in functional mode, in ATE
+and diagnostic sessions and outside the span of an LBIST session's slices, that
+dom_mb_we and dom_mb_re are never set together, and that no memory samples an
+operation except at a shift pulse of its group before x0. It takes the pulses
+from the gate enables of wtn_occ and checks that capture_early leads
+capture_pulse by one cycle.
+
+The formal target wtn_fv_mbist proves unbounded (abc pdr) that dom_mb_sel has at
+most one bit set, that the bus is 0 while it is, that dom_mb_we and dom_mb_re
+are never set together and that no memory samples an operation at a clock edge
+other than a shift pulse of its group before x0. The widths are those of the
+design. The sequencer strobes, the capture pulses, the configuration and the
+reset are free, under these assumptions: shift_early leads shift and
+capture_early leads capture_pulse by one cycle, a session runs from its start
+to x0 two edges after its single exit strobe and shifts only inside it, the
+last time at x0, the configuration holds through a session, and no capture
+pulse of a group comes at a shift edge or, for a falling-phase group, at the
+edge before one. Outside a session and in reset every group is taken to pulse
+at every rising edge. A cover task shows an operation at a rising and at a
+falling shift pulse and a memory selected at a capture pulse. The bus is forced
+to 0 while no select is set, so the second property holds by construction.
 
 Changes to the plan
 -------------------

@@ -8,7 +8,8 @@ of release 1.0 as a whole added R26 to R35. The plan of the second release was
 reviewed by reading, against the requirements and release 1.0's specification
 and constraints, before its design work, and added L1 to L5. A review of the
 launch-on-shift, staggered-shift and test-point work as landed, and of a CI run
-of it, added L6 to L10. L11 was raised in the design of the shared generator.
+of it, added L6 to L10. L11 was raised in the design of the shared generator, L12 and L13 in that of
+memory BIST.
 The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
@@ -361,8 +362,13 @@ each failing case, its severity, the fix and the test or run that covers it.
        at slice boundaries. A one-slice session adds an address-line test over
        the whole memory, and the specification states that coupling between
        segments is covered only by KEYON.
-     - Memory BIST is not built. Planned: injected address-decoder faults on
-       each address bit and coupling faults between segments, found by KEYON.
+     - make test-top. mbist_address_keyon, mbist_address_big and
+       mbist_address_slice inject an address-decoder fault on every address
+       bit of every testbench memory, stuck at 0 and at 1, and each is found
+       by KEYON and by one-slice sessions with the model's first-failure
+       record. mbist_faults_keyon and mbist_faults_slice inject coupling
+       faults between cells of two segments, found by KEYON and, as the model
+       says, by no one-slice session.
    * - L2
      - RUN_SLICE at P = 16 and C = 150 has 2,550 shift edges, so a segment has
        at most 255 words and four 4,096-word memories make 68 segments. Slice
@@ -371,8 +377,15 @@ each failing case, its severity, the fix and the test or run that covers it.
      - One-slice sessions refuse more than 32 segments and report the count.
        KEYON runs whole memories and refuses a session too short for the whole
        March.
-     - Memory BIST is not built. Planned: RUN refused at 33 segments and at a
-       KEYON one shift edge too short, accepted at the limits.
+     - make test-top. mbist_checks runs 68 configurations through RUN and
+       RUN_SLICE: NSEG 33 refused and 32 accepted, a KEYON one shift edge too
+       short refused and the exact fit accepted, a one-slice session one edge
+       over refused and the exact fit accepted, and every other refusal rule
+       with its accepted neighbour. mbist_segments reads
+       MBIST_STATUS2.SEGMENT after RUN_SLICE of every slice index 0 to 31 at
+       NSEG 32, 5, 17 and 1, and finds i mod NSEG each time. make
+       test-unit-seq (mbist_cfg) checks 480 seeded configurations against the
+       model's refusal, STATUS.MBIST_SEGS and segment.
    * - L3
      - Staggered shift with PHASE = 0b0010 and a chain passing from a group 1
        flop into a group 0 flop: the chain advances two cells at the crossing
@@ -505,3 +518,32 @@ each failing case, its severity, the fix and the test or run that covers it.
        ate_parked_slice parks clk_tst mid-shift, ends the session by ABORT and
        runs a RUN_SLICE with clk_tst still parked and another after it
        restarts, both against the model.
+   * - L12
+     - A wake abort is seen through the QACTIVE synchronizer, so the sequencer
+       announces its x0 one edge ahead, where every other exit is announced
+       two edges ahead. The engine had by then issued the operation for the
+       shift pulse at x0 and counted the compare due at x0, so a memory took
+       an operation at x0 and a read at x0 could set MBIST_FAIL, both of which
+       the specification forbids.
+     - high
+     - The sequencer marks such an exit as late (exit_late). The engine then
+       drops the operation already issued before any memory samples it,
+       clears the select with it, takes no compare in the cycle that ends at
+       x0, and records in MBIST_STATUS2 only operations that reach the bus.
+     - make test-top: random_mbist_2 and random_mbist_5 end a session by
+       QACTIVE with x0 on a latency-2 compare edge and failed before the
+       change (MBIST_STATUS0 set where the model has none). They and the
+       wake-abort end of mbist_end_wake pass after it. make formal,
+       wtn_fv_mbist, proves no operation at or after x0 with the late exit
+       free.
+   * - L13
+     - The segment of a one-slice session was found in one clock cycle from
+       the configuration registers: segment counts by shifts, their running
+       sums, the compare with n, and the base and bound. make synth put that
+       path 1.09 ns over the clk_sys period.
+     - medium
+     - The counts and sums are registered from the configuration, which holds
+       while a command waits, and the base and bound follow the segment by
+       one more register. The segment item starts long after the command.
+     - make synth (clk_sys setup slack 2.59 ns before placement), make
+       test-unit-mbist (slice_segment) and the one-slice top-level tests.

@@ -77,12 +77,12 @@ dom_hold_en           out    1      clk_sys     Output hold of the domain.
 dom_mem_bypass        out    1      clk_sys     Memory output bypass.
 dom_tp_en             out    32     clk_sys     Control-point enables of the domain (see Test points).
 dom_tp_obs            in     32     see text    Observation-point nets of the domain (see Test points).
-dom_mb_sel            out    4      see text    Memory test bus select. Not built (see Memory BIST).
-dom_mb_addr           out    12     see text    Memory test bus address. Not built (see Memory BIST).
-dom_mb_wdata          out    32     see text    Memory test bus write data. Not built (see Memory BIST).
-dom_mb_we             out    1      see text    Memory test bus write. Not built (see Memory BIST).
-dom_mb_re             out    1      see text    Memory test bus read. Not built (see Memory BIST).
-dom_mb_rdata          in     32     see text    Memory test bus read data. Not built (see Memory BIST).
+dom_mb_sel            out    4      see text    Memory test bus select. See Memory BIST.
+dom_mb_addr           out    12     see text    Memory test bus address. See Memory BIST.
+dom_mb_wdata          out    32     see text    Memory test bus write data. See Memory BIST.
+dom_mb_we             out    1      see text    Memory test bus write. See Memory BIST.
+dom_mb_re             out    1      see text    Memory test bus read. See Memory BIST.
+dom_mb_rdata          in     32     see text    Memory test bus read data. See Memory BIST.
 ate_si                in     8      clk_tst     ATE scan-in channels.
 ate_so                out    8      clk_tst     ATE scan-out channels, registered.
 fault_det             out    1      clk_sys     Logic fault found (FAULT.DET).
@@ -159,13 +159,13 @@ Offset       Name            Access  Reset         Description
 0x074        DIAG_OBS        RO      0x0000_0000   Observation register of the captured pattern, bit k = point k.
 0x080-0x090  ATE_MASK0-4     RW      0x0000_0000   Static ATE chain mask, chains 32k to 32k+31, 1 = excluded.
 0x094        ATE_TP          RW      0x0000_0000   Control-point enables of ATE sessions, bit k = point k.
-0x0A0        CFG_MBIST       RW      0x0002_0000   Memory BIST configuration. Not built (see Memory BIST).
-0x0A4-0x0B0  MBIST_MEM0-3    RW      0x0120_1000   Memory descriptors. Not built (see Memory BIST).
-0x0B4        MBIST_MARCH     RW      0x0000_0006   March program length and background. Not built (see Memory BIST).
-0x0B8-0x0D4  MBIST_ELEM0-7   RW      see text      March elements. Not built (see Memory BIST).
-0x0D8        MBIST_STATUS0   RO      0x0000_0000   First memory test failure. Not built (see Memory BIST).
-0x0DC        MBIST_STATUS1   RO      0x0000_0000   Failing bits of the first failure. Not built (see Memory BIST).
-0x0E0        MBIST_STATUS2   RO      0x0000_0000   Memory test progress. Not built (see Memory BIST).
+0x0A0        CFG_MBIST       RW      0x0002_0000   Memory BIST configuration (see Memory BIST).
+0x0A4-0x0B0  MBIST_MEM0-3    RW      0x0120_1000   Descriptor of memory m at 0x0A4 + 4m.
+0x0B4        MBIST_MARCH     RW      0x0000_0006   March program length and background.
+0x0B8-0x0D4  MBIST_ELEM0-7   RW      see text      March element k at 0x0B8 + 4k, March C- after reset.
+0x0D8        MBIST_STATUS0   RO      0x0000_0000   First memory test failure.
+0x0DC        MBIST_STATUS1   RO      0x0000_0000   Failing bits of the first failure.
+0x0E0        MBIST_STATUS2   RO      0x0000_0000   Memory test progress.
 ===========  ==============  ======  ============  ============================================
 
 CFG_SESSION
@@ -294,8 +294,8 @@ Bits     Field         Description
 [17]     WAKE_SEEN     QACTIVE rose during an owned session with WAKE_ABORT clear.
 [18]     DIAG_SESSION  The current or last session is a diagnostic session.
 [19]     ATE           The current or last session is an ATE session.
-[20]     MBIST_FAIL    Memory BIST, not built. Reads 0 (see Memory BIST).
-[26:21]  MBIST_SEGS    Memory BIST, not built. Reads 0 (see Memory BIST).
+[20]     MBIST_FAIL    A memory compare of the last session failed (see Memory BIST).
+[26:21]  MBIST_SEGS    Segment count NSEG of the memory test configuration (see Memory BIST).
 =======  ============  ==========================================================
 
 After a system reset STATUS reads PHASE = LOCKOUT with READY = 0 until the
@@ -341,7 +341,8 @@ with pslverr low. A transfer completed with pslverr high changes no register.
 * An address outside the map, read or write, gives PSLVERR.
 * A write to a read-only register gives PSLVERR.
 * A write with pstrb other than 0xF gives PSLVERR.
-* A write to CFG_*, ATE_MASK* or ATE_TP while STATUS.BUSY or
+* A write to CFG_*, ATE_MASK*, ATE_TP or a memory BIST configuration register
+  (MBIST_MEM*, MBIST_MARCH, MBIST_ELEM*) while STATUS.BUSY or
   STATUS.DIAG_PENDING is set gives PSLVERR.
 * A read of DIAG_DATA* or DIAG_OBS while STATUS.BUSY is set gives PSLVERR. A
   DIAG_DATA or DIAG_OBS read otherwise has one wait state.
@@ -431,8 +432,8 @@ A configuration is invalid when any of these holds:
 * CFG_DIAG.ENABLE set and an interval 16 x (C+W) below (RETRIES+1) x 3 x
   (PREADY_TIMEOUT+2) + 16.
 
-Memory BIST, which is not built, adds the refusals of its configuration checks
-(see Memory BIST).
+With a memory BIST enable set, the configuration checks of Memory BIST are
+made as well.
 
 LBIST session
 -------------
@@ -1106,8 +1107,10 @@ and an address outside the range sets ERR.
 =====  ===================  ====================================================
 SIB    Segment              Addresses
 =====  ===================  ====================================================
-0      Session control      CFG_SESSION to CMD (0x004 to 0x020)
-1      Status               STATUS to COMP_STATUS (0x024 to 0x054)
+0      Session control      CFG_SESSION to CMD (0x004 to 0x020) and
+                            CFG_MBIST to MBIST_ELEM7 (0x0A0 to 0x0D4)
+1      Status               STATUS to COMP_STATUS (0x024 to 0x054) and
+                            MBIST_STATUS0 to MBIST_STATUS2 (0x0D8 to 0x0E0)
 2      Diagnosis            DIAG, DIAG_ROW, DIAG_DATA0-4, DIAG_OBS
 3      Capture and X        CFG_CAPTURE, CFG_SHIFT, CFG_TP, ATE_MASK0-4, ATE_TP
 =====  ===================  ====================================================
@@ -1115,8 +1118,6 @@ SIB    Segment              Addresses
 APB and the network write one register file. When both write one register in
 the same cycle, the APB write is applied first and the network write in the
 next cycle, so the network's value remains. Access rules lists every meeting.
-Memory BIST, which is not built, adds its registers to the session control and
-status segments (see Memory BIST).
 
 TAP timing
 ^^^^^^^^^^
@@ -1317,8 +1318,6 @@ captures 0 the first time it is in the chain after the reset.
 
 Memory BIST
 -----------
-
-Memory BIST is specified for the second release and is not built yet.
 
 The block tests up to four memories of the domain through a memory test bus to
 their collars. It runs a programmable March test at the shift edges of LBIST
@@ -1530,10 +1529,33 @@ dom_mb_addr and dom_mb_wdata. dom_mb_wdata carries the word written at a write
 and the word expected at a read, with the bits at and above W at 0. At the
 other edges of the span it samples dom_mb_we and dom_mb_re at 0, with
 dom_mb_addr and dom_mb_wdata as at the last operation of the item. In an item
-without operations they are 0 over the whole tail. Each value is set at a
-clk_sys edge of the same kind as the clock edge that samples it, falling for a
-shift pulse of a falling-phase group and rising otherwise, no earlier than the
-memory's clock edge before that one and at least one clk_sys period before it.
+without operations they are 0 over the whole tail.
+
+Every bus line is launched on the kind of clk_sys edge at which the memory it
+serves samples it next, the falling edge for a shift pulse of a falling-phase
+group and the rising edge otherwise. Let k be a clock edge of memory m and k'
+the clock edge of m before it. Between k' and k, dom_mb_sel[m] changes only on
+clk_sys edges of the kind of k, no earlier than k' and at least one clk_sys
+period before k. When memory m samples its select bit set at k, the same holds
+for dom_mb_we, dom_mb_re, dom_mb_addr and dom_mb_wdata. A change at k' itself is
+launched by that edge.
+
+The shared lines (dom_mb_we, dom_mb_re, dom_mb_addr and dom_mb_wdata) therefore
+follow the memory of the current item. Within the item they change on the edge
+kind of its memory's next clock edge. For a falling-phase memory, dom_mb_we and
+dom_mb_re return to 0 on a rising edge before the first capture pulse of its
+group in a window, and its next operation is launched on a falling edge after
+the last one. In a window in which the group has no capture pulse the lines may
+hold their values over the window. At the end of an item the shared lines return
+to 0 with the select of its memory, on the edge kind of that memory's next clock
+edge, be it an operation edge or a capture pulse. The next item sets its select
+and the shared lines of its first operation together, on the edge kind of its
+first operation edge. The select edge between the two items leaves room for
+both, whatever the phases of the two memories and whether a capture window or a
+slice boundary lies between. The exit clears the bus in the same way, so a
+falling-phase memory whose group shifts at x0 sees it cleared on the falling
+edge one period before that pulse, and every other memory on the rising edge
+before x0.
 
 A read issued at clock edge k of memory m is compared at its clock edge
 k + L_m, which can be an operation edge, a tail edge or a capture pulse. The
@@ -1688,7 +1710,10 @@ before its first slice load runs no memory test.
 A system reset stops the memory test at once. The bus outputs are 0 no later
 than edge e1 + 2, like the other outputs in Resets, so the free-running dom_clk
 pulses from e1 + 3 find every memory deselected. A clock edge of a memory before
-e1 + 3 may still take an operation set before the reset. STATUS.MBIST_FAIL,
+e1 + 3 may still take an operation set before the reset. The bus is cleared at
+once on a rising clk_sys edge, the only exception to the launch rule of
+Operation timing, so a falling-phase memory can see it cleared half a period
+before a clock edge. STATUS.MBIST_FAIL,
 MBIST_STATUS0 to MBIST_STATUS2 and the configuration registers take their reset
 values, so the memory test is off after a system reset. A reset of the tester or
 the JTAG domain alone does not affect an LBIST session, and its memory test runs
@@ -1717,9 +1742,10 @@ Memory BIST integration rules
   control point acts on the test bus, the select or the read data. Memory BIST
   then changes no signature, and the test points and capture trains change no
   memory test result.
-* The bus outputs are launched on the clock edge of the selected memory, the
-  falling clk_sys edge for the shift pulses of a falling-phase group and the
-  rising edge otherwise, and dom_mb_rdata is sampled on the same kind of edge.
+* The bus outputs are launched on the kind of clk_sys edge of the next clock
+  edge of the memory they serve, the falling edge for the shift pulses of a
+  falling-phase group and the rising edge otherwise (see Operation timing), and
+  dom_mb_rdata is sampled on the same kind of edge.
   The domain's paths from the bus ports to the memory inputs, and from the
   memory clock to dom_mb_rdata, must meet one clk_sys period to the memory's
   next clock edge. The block's constraints time the bus outputs and

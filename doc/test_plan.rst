@@ -186,6 +186,20 @@ wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_C
                                               segments (trst_static). CFG_TP and ATE_TP in
                                               segment 3 and DIAG_OBS in segment 2, locked while
                                               busy, refused in the other segments (net_tp).
+wtn_mbist         make test-unit-mbist        The engine alone against cases of the memory
+                                              BIST model: the bus sampled at every clock edge
+                                              of every memory, each change of each line checked
+                                              for its launch edge and its period before the
+                                              sampling edge, read compares, first failure and
+                                              progress. KEYON and one-slice sessions with
+                                              rising and falling groups, masked groups, LOS,
+                                              MATS+ and March X, each fault kind, STOP_ON_FAIL,
+                                              ABORT and reset in an item, and item boundaries
+                                              between a rising and a falling memory in both
+                                              orders, inside a window, around a capture window
+                                              and across a slice boundary (boundary_*). Read
+                                              data that settles late in its period
+                                              (keyon_settle).
 top level         make test-top               The LBIST, diagnosis, ATE and TAP tests below
                                               against the model.
 gate level        make gl (outside CI)        The synthesized netlist in Icarus from X: every
@@ -427,6 +441,59 @@ outside an owned session, with TP_ENABLE clear and before edge 5 (edge 3 in
 ATE), nonzero only with test mode, isolation and dom_rst_n high, changed only
 at edge 5, at a slice load or at ATE edge 3 to ATE_TP, and cleared at x0. The
 timeline check compares it edge by edge with each slice's seed record.
+
+Memory BIST tests
+-----------------
+
+The testbench domain has four memories on the memory test bus, each with its
+collar and a fault list that follows the model's fault classes. Memory 0 is the
+coefficient memory of the core under test, whose collar and fault hooks are
+compiled for simulation only, so the synthesized core that kyupy simulates is
+unchanged (make test-cut and make faultcov give the same figures).
+
+======  ===========================  =====  =====  =======  =====
+Memory  Instance                     Words  Width  Latency  Group
+======  ===========================  =====  =====  =======  =====
+0       u_cut.u_coef_ram.u_array     32     4      1        0
+1       g_mem[1].u_mem               4096   32     2        1
+2       g_mem[2].u_mem               48     16     2        2
+3       g_mem[3].u_mem               100    9      1        3
+======  ===========================  =====  =====  =======  =====
+
+In every test the testbench checks the bus at each edge: at most one select
+bit, the bus 0 with no select, never a write and a read together, a select only
+in test mode, and every value a memory samples held for one clk_sys period
+before its edge. Each session compares every selected edge of every memory,
+falling-phase edges included, with the model's bus trace, and the results
+(STATUS, FAIL_MAP, MBIST_STATUS0 to MBIST_STATUS2, FAULT and the fault_det
+deadline) with the model's. The bound checker wtn_mbist_chk runs in every test.
+
+===================  ==============================================================
+Test                 Checks
+===================  ==============================================================
+mbist_clean_keyon    No false failure with fault-free memories: both backgrounds,
+mbist_clean_slice    both latencies, all 16 PHASE values, LOS and TP_ENABLE, with
+mbist_clean_los      the logic signatures the model's.
+mbist_clean_tp
+mbist_faults_keyon   Each fault kind found at its address with the model's
+mbist_faults_slice   first-failure record, by KEYON and by one-slice sessions.
+mbist_faults_junk    Coupling between cells of two segments found by KEYON and by
+                     no one-slice session. mbist_faults_junk runs with random
+                     functional writes between items.
+mbist_address_keyon  An address-decoder fault on every address bit of every
+mbist_address_big    memory, stuck at 0 and at 1, found by KEYON and by one-slice
+mbist_address_slice  sessions.
+mbist_march_keyon    MATS+ and March X against the model. MATS+ misses a falling
+mbist_march_slice    transition fault that March X finds.
+mbist_keyon_limit    KEYON of 32 slices at 256 x 150 with all four memories: CYCLES
+                     and PREDICT equal and within the limit, every slice passes.
+mbist_slice_limit    RUN_SLICE at 256 x 150 with all four memories, within the limit.
+mbist_stop           CFG_MBIST.STOP_ON_FAIL ends a KEYON at the slice boundary with
+                     the rewritten PREDICT, a failure in the last slice changes
+                     nothing, and CFG_SESSION.STOP_ON_FAIL acts on its own.
+mbist_logic_fail     A logic mismatch with memory BIST on: the diagnostic rerun
+                     leaves the bus idle and keeps the memory results.
+===================  ==============================================================
 
 ATE and TAP tests
 -----------------
@@ -1413,10 +1480,83 @@ behind make mutants, with MUTANT_WORKERS=2. Each formal row took 2 to 3 s and
 the proof on the original 7 s. Each misr row took 24 to 27 s and row 187 24 s,
 almost all of it the mutant's build.
 
+The memory BIST lines got rows 203 to 228. wtn_mbist.sv is a new file, so the
+'new' command offers every line of it, and the rows were picked by hand from
+its offer, at least one for each part of the engine, each with the fault that
+the operator list gives its line. Twelve rows are in wtn_mbist, six in
+wtn_seq_predict, six in wtn_seq and two in wtn_acc_regs, and 13 of them are on
+control lines. The line of wtn_mbist that drops the operation of a late exit
+(launch) holds no operator of the list, so the late exit is faulted where
+wtn_seq makes exit_late (row 228). The changed lines of wtn_occ and wtn_seq_cmd
+hold no operator of the list either, and the new address ranges of wtn_net have
+no row.
+
+====  ========================================================  ==========================
+Row   Line                                                      Test
+====  ========================================================  ==========================
+203   wtn_mbist.sv, the next item of the address-line test      unit-mbist:keyon_march_c
+204   wtn_mbist.sv, the last item of the session (item_final)   unit-mbist:stop_on_fail
+205   wtn_mbist.sv, the address counter                         unit-mbist:keyon_march_c
+206   wtn_mbist.sv, the read strobe of a march code             unit-mbist:keyon_march_c
+207   wtn_mbist.sv, the data of a code over the background      unit-mbist:keyon_falling
+208   wtn_mbist.sv, a read due for its compare                  unit-mbist:keyon_march_c
+209   wtn_mbist.sv, the edge kind of a compare                  unit-mbist:keyon_settle
+210   wtn_mbist.sv, the first failure kept in MBIST_STATUS0     unit-mbist:fault_stuck
+211   wtn_mbist.sv, the bus clear after the last tail edge      unit-mbist:keyon_window_end
+212   wtn_mbist.sv, the rising-edge bus register                unit-mbist:keyon_falling
+213   wtn_mbist.sv, the MBIST_STATUS2 update from launch        unit-mbist:keyon_march_c
+214   wtn_mbist.sv, the memory of the segment                   unit-mbist:slice_segment
+215   wtn_seq_predict.sv, the LATENCY range check               unit-seq:mbist_cfg
+216   wtn_seq_predict.sv, the elements whose OPS are checked    unit-seq:mbist_cfg
+217   wtn_seq_predict.sv, the read rule                         unit-seq:mbist_cfg
+218   wtn_seq_predict.sv, the fit of the operation edges        unit-seq:mbist_cfg
+219   wtn_seq_predict.sv, MBIST_SEGS saturated by a bad          unit-seq:mbist_cfg
+      SEG_WORDS
+220   wtn_seq_predict.sv, a subtraction of the segment index    unit-seq:mbist_cfg
+221   wtn_seq.sv, the keyon strobe to the engine                unit-seq:mbist_cfg
+222   wtn_seq.sv, abort_go_next, behind the early shift strobe   unit-seq:session
+      and exit_late
+223   wtn_seq.sv, a memory stop request                         unit-seq:mbist_fail
+224   wtn_seq.sv, the FAIL_MAP bit of a memory failure          unit-seq:mbist_fail
+225   wtn_seq.sv, FAULT.DET (fault_det) of a memory failure     unit-seq:mbist_fail
+226   wtn_acc_regs.sv, reserved bit 1 of MBIST_STATUS0          top:mbist_regs
+227   wtn_acc_regs.sv, reserved bit 7 of an MBIST_ELEM write    top:mbist_regs
+228   wtn_seq.sv, exit_late                                     top:mbist_end_abort
+====  ========================================================  ==========================
+
+At first no test of the mbist bench killed row 209. Its mutant takes
+every compare at a shift edge, and every compare of a falling-phase memory at a
+capture pulse, from the falling-edge sample. The bench's memories changed their
+read port only at their own clock edges, so both samples held the same word,
+although the read path may take a whole period to the memory's next clock edge.
+The mbist bench test keyon_settle was added for it. Its case is keyon_falling
+with a settle flag, which makes the port show the inverse of each new word for
+three quarters of a period after the edge that sets it, and its expected results
+still come from the model. The original passes it, and the mutant fails it with
+failing compare events that the model does not expect. The mutant of row 222 is
+stopped by the a_mbist_shift_early assertion of wtn_seq_chk, so the test's own
+checks are not shown to catch it. Row 228 survived the top-level tests
+mbist_slice_limit, mbist_clean_slice, mbist_stop and mbist_address_slice in a
+trial, and mbist_end_abort fails it on MBIST_STATUS2 after an ABORT.
+
+Every row from 203 to 228 is killed, and none is waived or proved equivalent.
+They took 573 s of CPU time together, 130 s of it in the original builds,
+measured by scripts/mutants.py run on these rows with MUTANT_WORKERS=3 and a
+warm ccache. Each mbist row took 5 to 7 s (row 204 18 s), each seq row 13 to
+16 s, rows 226 and 227 about 85 s each and row 228 30 s, almost all of it the
+mutant's build. Row 228's mutant had been built once before in the trial, so
+its build took 27 s against about 80 s for the wtn_acc_regs rows.
+
+The memory BIST change rewrote the PASS condition of wtn_seq, so row 3 left the
+table. Its fault, the AND before !qch.watchdog made an OR, is back as row 229 on
+the line that now ends the condition, and otp_error still kills it (18 s of CPU
+time). The change moved the lines of 41 other rows, whose line numbers were
+updated with their faults unchanged.
+
 Ten rows moved to cheaper tests with their faults unchanged, each after the
 new test was run on the mutant and failed it, and passed on the original. Five
 top-level rows are killed in the tap unit bench and one in the seq bench, so
-make mutants builds the top-level bench for rows 39, 53, 89 and 90 only. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
+make mutants builds the top-level bench for rows 39, 53, 89, 90 and 226 to 228 only. The eqy proofs of rows 25, 47, 54 and 105 took 240 to 784 s
 of CPU time each, and the equiv passes prove the same rows in 1 to 3 s. The
 equiv proofs of wtn_dec, wtn_prpg and wtn_misr each end not proved on rows
 that tests kill (rows 187, 10, 11, 106 and 13). The new seq unit test
