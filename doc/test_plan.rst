@@ -1356,7 +1356,7 @@ Row    Test                  Why no test can kill it
                              FRAME_DONE, which follow FRAME_SHIFT at phase_last,
                              and tst_shift is high exactly in FRAME_SHIFT
 54     equiv:wtn_prpg        the widened loop's extra pass writes nothing
-78     equiv:wtn_top         unused_strobes has no reader
+78     equiv-top:wtn_top     unused_strobes has no reader
 83     pdr:wtn_net           busy_seen is read only while pending is set, and
                              the send that sets pending clears it
 87     pdr-macros:wtn_diag   A_BIST_EN is tied low, so the macro takes A_REN and

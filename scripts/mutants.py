@@ -10,7 +10,9 @@ new REV                add a 'pending' row for every line of rtl/ (interfaces an
 run [UNIT|ID ...]      apply each row to a copy of rtl/ and run its test: unit-<name> (the whole
                        unit suite), unit-<name>:<test>[,<test>], top:<test>, eqy:<module> and
                        equiv:<module>, which prove the mutated module equivalent with eqy or with
-                       the equiv passes of Yosys, or pdr:<module> and pdr-macros:<module>, which
+                       the equiv passes of Yosys, equiv-top:<module>, the same passes on the module's
+                       own logic with its submodules as black boxes, or pdr:<module> and
+                       pdr-macros:<module>, which
                        prove it equivalent to the original from reset with SymbiYosys, or
                        formal:<proof>[:<task>], which runs that proof of dv/formal on the copy
                        (its default tasks where none is named) and kills the row only with a
@@ -333,11 +335,43 @@ equiv_induct
 equiv_status -assert
 """
 
+# equiv-top:<module> rows: a mutant in a module's own logic, with every submodule the same in both
+# copies, so the submodules stay black boxes. wtn_top flattened is too large for equiv_simple
+EQUIV_TOP_SCRIPT = """read_slang -F {gold} --top {top} --keep-hierarchy --allow-toplevel-iface-ports
+hierarchy -top {top}
+blackbox =* ={top} %d
+select -clear
+proc
+opt_clean
+setundef -zero
+rename {top} gold
+design -stash gold
+read_slang -F {gate} --top {top} --keep-hierarchy --allow-toplevel-iface-ports
+hierarchy -top {top}
+blackbox =* ={top} %d
+select -clear
+proc
+opt_clean
+setundef -zero
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct -icells
+equiv_simple
+equiv_induct
+equiv_status -assert
+"""
+
 
 def prove_structural(row, work):
-    top = row["test"].split(":", 1)[1]
-    (work / "equiv.ys").write_text(EQUIV_SCRIPT.format(top=top, gold=work / "gold" / "wtn.f",
-                                                       gate=work / "rtl" / "wtn.f"))
+    kind, top = row["test"].split(":", 1)
+    script = EQUIV_TOP_SCRIPT if kind == "equiv-top" else EQUIV_SCRIPT
+    (work / "equiv.ys").write_text(script.format(top=top, gold=work / "gold" / "wtn.f",
+                                                 gate=work / "rtl" / "wtn.f"))
     status = command(["yosys", "-q", "-l", "equiv.log", "-s", "equiv.ys"], dict(os.environ),
                      work / "yosys.log", cwd=work)
     log = (work / "equiv.log").read_text(errors="replace") if (work / "equiv.log").exists() else ""
@@ -624,8 +658,9 @@ def run_row(row):
         result["verdict"] = prove_formal(row["test"], work)
         result["test"] = LEDGER.cpu
         return result
-    if row["test"].startswith(("eqy:", "equiv:", "pdr:", "pdr-macros:")):
-        prove = {"eqy": prove_equivalent, "equiv": prove_structural}.get(row["test"].split(":")[0],
+    if row["test"].startswith(("eqy:", "equiv:", "equiv-top:", "pdr:", "pdr-macros:")):
+        prove = {"eqy": prove_equivalent, "equiv": prove_structural,
+                 "equiv-top": prove_structural}.get(row["test"].split(":")[0],
                                                                          prove_from_reset)
         result["verdict"] = prove(row, work)
         result["test"] = LEDGER.cpu
@@ -668,7 +703,7 @@ def notify(condition):
 def cost(row):
     # longest first: top-level builds, then proofs, then the unit benches
     test = row["test"]
-    return 0 if test.startswith("top:") else 1 if test.startswith(("eqy:", "equiv:", "pdr", "formal:")) else 2
+    return 0 if test.startswith("top:") else 1 if test.startswith(("eqy:", "equiv", "pdr", "formal:")) else 2
 
 
 def run(selection):
@@ -734,7 +769,7 @@ def run(selection):
         waived += verdict == "waived"
         equivalent += verdict == "equivalent"
         by_pdr += verdict == "equivalent" and row["test"].startswith("pdr")
-        by_yosys += verdict == "equivalent" and row["test"].startswith("equiv:")
+        by_yosys += verdict == "equivalent" and row["test"].startswith(("equiv:", "equiv-top:"))
         test = "waived" if row["test"].startswith("waived") else row["test"]
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} "
               f"build {result['build']:.0f} s test {result['test']:.0f} s of cpu {test}")

@@ -31,6 +31,7 @@ module wtn_fv_seq_abort
   wtn_xctl_if xctl_if ();
   wtn_ate_if ate_if ();
   wtn_diag_if diag_if ();
+  wtn_mbist_if mbist_if ();
 
   logic rst;
   logic qreq_n;
@@ -52,8 +53,8 @@ module wtn_fv_seq_abort
   logic armed;
   logic [AGE_W-1:0] age;
 
-  // lbist only: no ate request and no jtag reset; otp, misr, clock controller and diagnosis
-  // answers are left undriven and set free by the script
+  // lbist only: no ate request and no jtag reset; otp, misr, clock controller, diagnosis and
+  // memory bist answers are left undriven and set free by the script
   assign ctrl_if.cfg = cfg;
   assign ctrl_if.cmd_valid = cmd_valid;
   assign ctrl_if.cmd = cmd;
@@ -79,6 +80,7 @@ module wtn_fv_seq_abort
       .xctl  (xctl_if.seq),
       .ate   (ate_if.seq),
       .diag  (diag_if.seq),
+      .mbist (mbist_if.seq),
       .dom_se(dom_se)
   );
 

@@ -6,7 +6,9 @@ flops from a 64-bit PRPG with phase shifter, compacts them into a 64-bit MISR,
 clocks launch-on-capture or launch-on-shift through four capture groups, shifts
 the groups on either clk_sys edge to halve the supply droop, switches the
 domain's control and observation test points per slice, and runs LBIST
-sessions that are sliced, aborted and timed to the cycle. A tester reaches the same
+sessions that are sliced, aborted and timed to the cycle. Inside the same slices
+it runs a programmable March test on up to four domain memories through a
+memory test bus. A tester reaches the same
 chains through 8 ATE channels with 20x compression, and a failing slice is
 rerun by itself to locate its first failing interval. The RTL is SystemVerilog
 written by hand. The specification is doc/interface.rst.
@@ -32,7 +34,9 @@ written by hand. The specification is doc/interface.rst.
             |        |       | wtn_diag  | capture buffer (3 RAM macros)
             |        |       +-----------+           |
             |        +---> dom_test_mode, dom_iso_en, dom_hold_en, dom_mem_bypass
-            |                                        |
+            |       +-----------+                    |
+            |       | wtn_mbist |<---> dom_mb_* memory test bus
+            |       +-----------+                    |
             |   +------------------------------------+---+
             +---| wtn_ate: framer, wtn_dec, wtn_cmp      |<--- ate_si[7:0]
                 |       (clk_tst)                        |---> ate_so[7:0]
@@ -56,7 +60,7 @@ written by hand. The specification is doc/interface.rst.
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
 | Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
 | PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
-| Memory BIST (second release) | specified (interface specification, Memory BIST), reference model and its checks (make test-mbist-model); RTL not built |
+| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants; gate level with the bus idle only; layout (see Synthesis and layout) |
 
 The features of release 1.0, launch-on-shift, staggered shift, test points and
 the PRPG shared with the decompressor are built and tested at the top level,
@@ -89,7 +93,7 @@ make test     # register header, reference models, core under test, unit and top
 make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
 make formal   # SymbiYosys proofs of the crossing wrappers, the clock mux, the TAP and the block's invariants
 make coverage # line, branch and cover-point figures of the last tests built with COVERAGE=1
-make test-top-random SEEDS=200 ATE_SEEDS=40 LOS_SEEDS=40 PHASE_SEEDS=40 TP_SEEDS=40  # more constrained-random seeds than make test-top runs
+make test-top-random SEEDS=200 ATE_SEEDS=40 LOS_SEEDS=40 PHASE_SEEDS=40 TP_SEEDS=40 MBIST_SEEDS=40  # more constrained-random seeds than make test-top runs
 make test-release # outside CI, before every release: 32-slice KEYON at PHASE 0xA, 0x3 and 0xF
 ```
 
@@ -193,6 +197,12 @@ Every figure below was measured by the make target named with it.
 | Shared generator: its state moves at a clk_sys edge only under an LBIST control and at a clk_tst edge only under an ATE control, every input free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_prpg) |
 | Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
+| KEYON of 32 slices at 256 x 150 with memory BIST on all four testbench memories (4,096, 100, 48 and 32 words): every slice passes, CYCLES = PREDICT | 1,282,912 cycles | 1,290,000 | make test-top (mbist_keyon_limit) |
+| RUN_SLICE at 256 x 150 with memory BIST on all four memories | 40,122 cycles | 40,200 | make test-top (mbist_slice_limit) |
+| Memory BIST fault kinds (stuck-at, transition, coupling within and across segments, address-decoder on every address bit, latency-2 read path) found at the model's first failure, by KEYON and one-slice sessions as specified; cross-segment coupling found by KEYON only | every case passes | as specified | make test-top (mbist_faults_*, mbist_address_*) |
+| Memory BIST configuration checks: NSEG 33 refused and 32 accepted, KEYON one shift edge short refused and the exact fit accepted, one-slice fit likewise, every other rule and its neighbour | 68 of 68 configurations as specified | as specified | make test-top (mbist_checks) |
+| Command answer with memory BIST on and off, accepted or refused | 6 wait states in every case | 16 cycles | make test-top (mbist_answer) |
+| Memory BIST: no operation outside the shift pulses of the memory's group, at most one select, the bus 0 without a select, with the sequencer's strobes free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_mbist) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
 | Line points of rtl/ reached by the tests | 92.5% (421 of 455) | at least 90% | make coverage |
 | Branch points of rtl/ reached by the tests | 98.4% (624 of 634) | at least 90% | make coverage |
@@ -239,7 +249,7 @@ dv/run_top.sh now has.
 
 `make synth` and `make pnr` run the stock OpenROAD flow on IHP SG13G2 in
 build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
-full size. The die is 1,740 x 1,100 um. The three RM_IHPSG13_1P_256x64 macros
+full size. The die is 1,740 x 1,799.3 um. The three RM_IHPSG13_1P_256x64 macros
 of the capture buffer are placed at the core edges by syn/macros.tcl, and
 syn/pdn.tcl joins their VDD!, VDDARRAY! and VSS! pins to the core grid by
 Metal5 stripes. Placement runs at a density of 0.45 and leaves a site free on
@@ -260,20 +270,22 @@ fails on a missing or unparsed report, an unrouted net, a router DRC or antenna
 violation, or negative setup, hold, recovery or removal slack at either corner.
 None of these targets is part of CI.
 
-| Figure (make synth) | Test-point RTL, before | This commit's RTL, shared PRPG |
+| Figure (make synth) | Shared-PRPG RTL, before | This commit's RTL, memory BIST |
 |---|---|---|
-| Cells after synthesis, RAM macros included | 38,698 | 37,693 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 837,389 um2 | 827,457 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.46 / 14.83 / 29.56 ns | 3.47 / 14.79 / 29.56 ns |
-| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 9.79 / 4.32 / 20.54 ns | 10.48 / 5.18 / 20.88 ns |
+| Cells after synthesis, RAM macros included | 37,693 | 86,617 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns |
 
-Sharing the PRPG with the decompressor removed 1,005 cells and 9,932 um2: the
-decompressor's 64-bit LFSR, its 160-output phase shifter and the 160-bit
-multiplexer at dom_si, less the gating that the shared generator gained. Both
-columns were synthesized by make synth on this machine on the same day.
+Memory BIST added 503,000 um2, of which about 308,000 um2 are buffers: 44,719
+buffers against 9,561 before (see Known issues). The flops rose from 4,961 to
+6,479. The shared-PRPG column is from the previous commit's make synth. Sharing
+the PRPG had removed 1,005 cells and 9,932 um2 against the test-point RTL.
 
-The smallest clk_sys setup slack before placement is on the half-period path
-from the sequencer into the falling-edge enable flops of wtn_occ. Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
+The smallest clk_sys setup slack before placement is now on the path from
+penable to pslverr through the register decoder, which the memory BIST
+registers lengthened. Before it was on the half-period path from the sequencer
+into the falling-edge enable flops of wtn_occ. Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
 netlist lacked: the hierarchical read of the layout flow tied the register
 file's JTAG reset, ATE request and COMP_CFG outputs to unknown values (design
 review R30), so synthesis removed the ATE session and the paths that depend on
@@ -342,7 +354,8 @@ attempt had missed setup by 0.09 ns on the half-period dom_si path and hold by
 0.27 ns on dom_si at the fast corner, and the SDC then gave the domain 30 % of
 the half period on falling-phase dom_si. Release 1.0's layout had a 900 um high
 die, on which the launch-on-shift RTL stopped in global routing with overflow,
-so the die is 1,100 um high.
+so the die became 1,100 um high, and memory BIST no longer fitted on that (see
+Known issues).
 
 The flow repairs hold after clock tree synthesis and after global routing on
 estimated wiring, which gave the clock buffers two to three times the delay
@@ -359,7 +372,15 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make ci is within the specification's limit of 150 CPU-minutes on one clean-clone run each on 8 and 2 cores (113.9 and 109.6 CPU-minutes, see Use). Memory BIST will add tests and mutant rows, and the mutant run is still about two fifths of the total.
+- Memory BIST, synthesis: make synth gives 44,719 buffers (35,644 of them sg13g2_buf_1) where the shared-PRPG RTL gave 9,561, about 300,000 um2 of the 503,000 um2 that memory BIST added. The flops rose from 4,961 to 6,479. The cause of the buffering was not found. The die grew from 1,100 to 1,799.3 um high, because on the old die global placement found the cells at 133 % of the free core.
+- Memory BIST, gate level: make gl runs no memory test. It checks only that the bus is known and 0 throughout its runs, with dom_mb_rdata unknown. The memory test on the netlist rests on the equivalence of synthesis.
+- Memory BIST, testbench: the coefficient memory's collar and fault hooks are compiled for simulation only (WTN_TB_MEM), so the core under test that kyupy simulates, make test-cut and make faultcov are unchanged and do not see the collar. Faults whose first failure depends on the memory's contents are injected only into testbench memories filled with a known word.
+- Memory BIST, checks: MBIST_STATUS2 is compared with the model after each session, not while one runs. The limit of 8 edges from a failing compare is checked on fault_det at the port. STATUS.MBIST_FAIL, FAIL_MAP and MBIST_STATUS0 and MBIST_STATUS1 are read after the session. The read-stage hold fault is not found by the one-slice sessions that carry it, as the model says, so its one-slice detection is not exercised. The KEYON address-line runs on the 4,096-word memory use CFG_MBIST.STOP_ON_FAIL to keep their CPU time low.
+- Memory BIST, checks: mbist_checks and the MBIST_SEGS part of mbist_regs take their verdicts from the testbench's own implementation of the rules. All 68 configurations were checked against the model's refusal once outside CI with no disagreement, and in CI the model's verdict is checked on one refused variant per random seed and by the seq bench's 480 configurations. The watchdog end holds the session by a force on the sequencer's shift counter, as the watchdog test does, and is compared with the model in full only when the hold comes after the last item. Writes refused while DIAG_PENDING is set, configuration writes while a command waits, and commands over the network with memory BIST on are not tested.
+- Memory BIST, testbench: the case generator cannot write the bus trace of an item without operations (the address-line test of a one-word memory), so the random family leaves the bus trace out of those one-slice sessions.
+- Memory BIST, formal: wtn_fv_mbist holds under its assumptions on the sequencer and clock controller strobes (shift_early one cycle ahead of shift, one exit per session, two edges or, when late, one edge before x0, the configuration held in a session, no capture pulse at a shift edge or before a falling-phase shift). wtn_mbist_chk reads the pulses from wtn_occ's gate enables. Its shift-pulse assertions run in top-level tests with memory BIST on.
+- Memory BIST, constraints: the SDC gives paths between a falling-phase launch or sample and a rising capture pulse of one group two and a half periods, resting on the clock controller's spacing of the two kinds of pulse. That spacing is checked by the occ tests and the monitor, not by a timing run of those paths in simulation. The rising-phase read data is also timed into the falling-edge sampler, which is never used for it.
+- Memory BIST, duplicate: the address width A_m is computed by one function in wtn_mbist and another in wtn_seq_predict. It stays so because the layout ran on this RTL text.
 - Shared PRPG: a system reset is asynchronous to clk_tst, so one that comes in an ATE shift can cut a tester step in the generator, and one that ends before the mux is back on clk_sys leaves the generator uncleared. Neither state is read, because every slice loads its seed and every ATE pattern clears the generator at its mask load. This is reasoned, and tested only by the system-reset cases of ate_end_slice_reset and ate_sys_reset_*, which run zero-delay and without metastability. The SDC names the reset as the one event on the clk_sys to clk_mux_tst path.
 - Shared PRPG: the proof wtn_fv_prpg takes as given that a clk_sys edge reaches the generator only with the mux's clk_sys gate enabled and a clk_tst edge only with its clk_tst gate enabled. That follows from the mux's gate latches, and no proof ties it to the mux output that clocks the generator. Its twins in wtn_prpg_chk read the enables as sampled at the generator's edge, so in simulation they tell the clocks apart by the enables, not by the edge's source.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
@@ -372,7 +393,7 @@ that fail on purpose and do not fail CI.
 - A clk_tst that restarts within the setup and hold window of the tester gate latch, just as the clock controller takes it for stopped, can leave a shortened tester pulse. The specification therefore requires a stopped clk_tst to stay parked for at least 8 clk_sys periods. A running clk_tst below about 21 MHz would be taken for stopped, below the specified 24 MHz.
 - The formal proof of the ABORT path (wtn_fv_seq_abort) is bounded at 80 edges, the only bounded proof, and covers LBIST sessions only, so it does not reach an abort at a slice boundary or in an ATE session, which the top-level tests cover. The dom_clk phase proof of wtn_occ cannot see a glitch shorter than one solver step. wtn_fv_clk_mux catches the mux faults it misses.
 - The constrained-random tests draw one disturbance per session and no ATE watchdog, overrun or entry timeout. The diagnostic sessions they disturb mostly run one interval of 16 patterns, so record errors after the quiesce and failing intervals past the first are rare, and an abort after every interval of a rerun that locates nothing is not drawn, because the specification leaves NO_FAIL open there. PASS is not judged after an exit timeout. The random ATE system-reset draws pause the port protocol checkers from the reset to r + 12 and check the outputs from the trace instead. Each slice's signature is checked through FAIL_MAP and the final MISR.
-- make mutants proves rows 41, 83, 87 and 99 equivalent with SymbiYosys and abc pdr from reset, and row 78 with the equiv passes of Yosys, where the requirements name eqy or mcy. eqy pairs registers by name, so it cannot prove a reset value or a register that differs only where it is never read. It failed on the changed register's partition of rows 83 and 99, the table records the same for row 41, and on wtn_top it splits into 30,800 partitions. The pdr proofs start every flop without a reset at zero in both copies and read an x of the RTL as zero, so they do not cover other power-up values of those flops. Row 20 stays waived, within the two that the requirements allow, because pdr:wtn_gold does not decide it in 300 s, nor did it in a trial of 1,200 s.
+- make mutants proves rows 41, 83, 87 and 99 equivalent with SymbiYosys and abc pdr from reset, and row 78 with the equiv passes of Yosys, where the requirements name eqy or mcy. With memory BIST the flattened wtn_top left 79 pairs unproven by those passes, so row 78 (a line of wtn_top's own logic) is now proved with wtn_top's submodules as black boxes (equiv-top:wtn_top), which is sound because the mutant leaves every submodule unchanged; a non-equivalent change of the same kind (qreq_n) failed that proof in a trial. eqy pairs registers by name, so it cannot prove a reset value or a register that differs only where it is never read. It failed on the changed register's partition of rows 83 and 99, the table records the same for row 41, and on wtn_top it splits into 30,800 partitions. The pdr proofs start every flop without a reset at zero in both copies and read an x of the RTL as zero, so they do not cover other power-up values of those flops. Row 20 stays waived, within the two that the requirements allow, because pdr:wtn_gold does not decide it in 300 s, nor did it in a trial of 1,200 s.
 - Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is ended by APB ABORT (los_abort), QACTIVE, the session watchdog and system resets of 1, 2 and 20 cycles (los_qactive, los_watchdog, los_sys_reset_1, _2, _20), each at two windows of one slice, not at a KEYON slice boundary. los_watchdog makes the session late by a testbench force on the shift counter, as the watchdog test does. The specification does not fix dom_se, dom_rst_n and dom_clk at the first two edges of a system reset (e1 and e1 + 1), and the tests check them from e1 + 2. In these tests the slice runs on for those two edges: with e1 = a - 1 the launch pulse comes at e1 + 1 and the domain reset one edge after dom_se falls, and with e1 = a the domain reset follows the rise of dom_se at a + 1. Whether that is acceptable in LOS is not stated. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
 - Test points: the gains of the core under test's points are small (stuck-at +0.25 and launch-on-capture +0.32 points at 8,192 patterns), because the faults left are mostly behind the three masked chains and on row-gap selects that launch-on-capture cannot test, and 64 points mend neither. Only flop data and output nets can carry a point, since the core's RTL names no net inside a unit's logic. The group 1 observation points gain nothing and were chosen by COP observability alone, and control points 16 to 31 each gain one transition fault in the analysis. Each control point was judged alone over 2,048 patterns, and the analysis (about 11 minutes) is not part of CI, which only checks that the generated point table is the recorded choice and that both netlists carry it. The fault simulation does not model aliasing in the observation compactor.
 - Test points: a masked observation point's X is kept out of the MISR by a plain AND, and the proof wtn_fv_mask shows that masked points cannot change the signature, but Verilator and the proof are two-valued. Four-valued evidence is the gate-level run (real X on masked points in Icarus) and the model's four-valued MISR. In the top-level tests an X is stood in for by a value that changes at random every cycle. The dom_tp_en timeline is checked by the top-level monitor and by bound assertions under the seq bench; no unit bench drives wtn_xctl alone. Two gating terms of wtn_occ's capture_pulse (functional mode and the clk_sys side of the mux) were taken out as redundant after hand-made faults on them survived every test, because the sequencer never runs a train in functional mode or off clk_sys.
