@@ -60,14 +60,16 @@ written by hand. The specification is doc/interface.rst.
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
 | Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
 | PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
-| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants; gate level with the bus idle only; layout (see Synthesis and layout) |
+| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, synthesis; gate level and layout open (see Known issues) |
 
-The features of release 1.0, launch-on-shift, staggered shift, test points and
-the PRPG shared with the decompressor are built and tested at the top level,
-every limit of the specification is met and no known data corruption or hang
-remains. make synth, make pnr and make gl pass on this RTL. The second release
-is not complete, because memory BIST is specified and has its reference model
-but is not built, so this commit is not called a release.
+Every feature of the requirements, release 1.0's and the five of the second
+release, is built and tested at the top level, and the top-level tests meet
+every limit of the specification with memory BIST on. This commit is not
+called a release, because three checks of a release are open: make gl fails
+9 of its 217 checks on this RTL, make pnr has not passed on it, and the last
+clean-clone CI run took 151 CPU-minutes, over the specification's 150 (see
+Known issues). make synth passes. The previous commit, without memory BIST,
+passed make synth, make pnr and make gl.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -118,43 +120,35 @@ failure with its own line. A hang is judged by the benches' cycle watchdogs.
 
 The specification's limit for a CI run is 150 CPU-minutes, so that it ends
 within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. A
-clean-clone .ci/run of this commit's RTL and tests with an empty HOME, on an
-otherwise idle 8-core machine, passed 891 checks with none failed. It took
-1,099 s of wall time and 113.9 CPU-minutes in all (103.6 user, 10.4 system),
-packages installed included. make ci itself took 1,001 s. Its CPU seconds per
-suite:
+clean-clone .ci/run of the memory BIST RTL and tests with an empty HOME, on the
+8-core machine while a layout and a gate-level run shared it (load about 30),
+took 1,547 s of wall time and 151.1 CPU-minutes (138.0 user, 13.0 system),
+packages installed included, and make ci 1,448 s. It counted 994 passed and 4
+failed: the bounded abort proof could not read the sequencer without the new
+memory BIST interface in its file list, and mutant row 78 was not proved (366 s
+of CPU), each also failing its make step. Both were corrected in the next commit
+(the proof passes in 125 s of CPU, row 78 in 1 s), and the full run was not
+repeated. Its CPU seconds per suite:
 
 | Suite | CPU s | Suite | CPU s |
 |---|---|---|---|
-| mutants | 3,013 | test-unit-misr | 64 |
-| test-top | 2,197 | test-unit-gold | 58 |
-| formal | 435 | test-unit-occ | 50 |
-| test-model | 280 | test-ate-model | 46 |
-| test-cut | 150 | test-unit-diag | 41 |
-| test-unit-seq | 136 | test-unit-sync | 40 |
-| faultcov | 92 | test-unit-ate | 34 |
-| test-unit-tap | 68 | test-regs | 12 |
-| coverage | 6 | lint, elab, test-mbist-model | 3, 3, 2 |
+| mutants | 4,543 | test-unit-misr | 73 |
+| test-top | 2,733 | test-unit-gold | 65 |
+| formal | 425 | test-unit-occ | 57 |
+| test-model | 286 | test-ate-model | 51 |
+| test-cut | 163 | test-unit-diag | 47 |
+| test-unit-seq | 159 | test-unit-sync | 46 |
+| faultcov | 103 | test-unit-mbist, test-unit-ate | 38, 38 |
+| test-unit-tap | 84 | test-regs | 31 |
+| coverage | 6 | elab, lint, test-mbist-model | 5, 4, 2 |
 
-Of the mutant run's 3,013 s, 407 s were the original builds of the benches and
-their named tests. The mutant runner builds the top-level bench at -O0, as it
-does the unit benches; until this commit dv/run_top.sh overrode that with -O1,
-and the same run took 4,274 s before. Of test-top's 2,197 s, 1,170 s were the
-158 tests, of which the seven KEYON tests took 95 to 106 s each, and the rest
-the bench build and the model cases.
+Of the mutant run's 4,543 s, 581 s were the original builds. The 26 memory BIST
+rows (203 to 228) and row 229 took 573 s in a separate run with a warm cache.
+test-top ran 193 tests, 35 of them memory BIST tests.
 
-A second clean-clone .ci/run of the same RTL and tests with an empty HOME,
-confined to 2 cores (taskset -c 0,1, nproc 2, two mutant workers from the
-memory pool), also passed 891 checks with none failed. It took 3,364 s of wall
-time and 109.6 CPU-minutes (100.6 user, 8.9 system), and make ci 3,270 s, with
-nothing else running for most of it. Its CPU seconds per suite were mutants
-2,909, test-top 2,075, formal 430, test-model 274, test-cut 147, test-unit-seq
-133, faultcov 94, test-unit-tap 72, test-unit-misr 62, test-unit-gold 55,
-test-unit-occ 47, test-ate-model 45, test-unit-diag 39, test-unit-sync 38,
-test-unit-ate 32, test-regs 12, coverage 5, test-mbist-model 3, lint 3 and elab
-3. Both runs are within the limit of 150 CPU-minutes, the 2-core run within 100
-minutes and the 8-core run within the aim of 30 minutes. The model suites have
-since been given one shared check runner, which changes no check.
+The previous commit's clean-clone runs, without memory BIST, on an idle machine:
+8 cores 891 passed, 0 failed, 1,099 s and 113.9 CPU-minutes; 2 cores 891
+passed, 0 failed, 3,364 s and 109.6 CPU-minutes.
 
 Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
 0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
@@ -195,7 +189,7 @@ Every figure below was measured by the make target named with it.
 | ATE session ended by ABORT, STOP, QACTIVE, tester reset, JTAG reset or system reset at a drawn phase, clk_tst running or parked, or parked mid-shift and ended by ABORT, then RUN_SLICE: signature, CYCLES and PREDICT equal to the model's | every case passes, also with clk_tst still parked | as specified | make test-top (ate_end_slice_host, ate_end_slice_reset, ate_parked_slice) |
 | KEYON, an ATE session and a RUN_SLICE in turn, each against the model | passes | as specified | make test-top (keyon_ate_slice) |
 | Shared generator: its state moves at a clk_sys edge only under an LBIST control and at a clk_tst edge only under an ATE control, every input free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_prpg) |
-| Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE and 8 TP seeds | 52 of 52 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*) |
+| Constrained-random sessions against the model, 20 LBIST, 8 ATE, 8 LOS, 8 PHASE, 8 TP and 8 memory BIST seeds | 60 of 60 seeds pass | all pass | make test-top (random_lbist_*, random_ate_*, random_los_*, random_phase_*, random_tp_*, random_mbist_*) |
 | System reset of 1, 2 and 20 cycles in 8 phases of an ATE session: outputs at the ports, then a RUN_SLICE and an ATE session against the model | every case passes | as specified | make test-top (ate_sys_reset_1, ate_sys_reset_2, ate_sys_reset_20) |
 | KEYON of 32 slices at 256 x 150 with memory BIST on all four testbench memories (4,096, 100, 48 and 32 words): every slice passes, CYCLES = PREDICT | 1,282,912 cycles | 1,290,000 | make test-top (mbist_keyon_limit) |
 | RUN_SLICE at 256 x 150 with memory BIST on all four memories | 40,122 cycles | 40,200 | make test-top (mbist_slice_limit) |
@@ -204,11 +198,11 @@ Every figure below was measured by the make target named with it.
 | Command answer with memory BIST on and off, accepted or refused | 6 wait states in every case | 16 cycles | make test-top (mbist_answer) |
 | Memory BIST: no operation outside the shift pulses of the memory's group, at most one select, the bus 0 without a select, with the sequencer's strobes free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_mbist) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.5% (421 of 455) | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.4% (624 of 634) | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.4% (523 of 566) | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.8% (806 of 816) | at least 90% | make coverage |
 | Cover statements of the test plan hit | 65 of 65 | every one | make coverage |
-| Formal proofs and covers | 17 proved (16 unbounded, 1 bounded), 3 covers reached, 435 s of CPU time in the 8-core clean-clone CI run | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 168 killed, 10 proved equivalent, 2 waived, of 180, in the 8-core clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
+| Formal proofs and covers | 18 proved (17 unbounded, 1 bounded), 4 covers reached; in the last clean-clone CI run 21 of 22 tasks passed in 425 s of CPU, the bounded abort proof failing to elaborate, which the next commit corrects (it then passed its proof and cover in 125 s of CPU) | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 194 killed, 9 proved equivalent, 2 waived and row 78 not proved, of 206, in the last clean-clone CI run; row 78 proved equivalent by the next commit's equiv-top:wtn_top (1 s) | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -302,10 +296,12 @@ values, a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
 group 2 masked, a RUN_SLICE of 32 patterns at chain length 12 with PHASE
 0x5, and a test-point slice whose masked observation points carry X, each
 against the model. It then runs wtn_sync_pulse and wtn_ate alone as netlists
-from X with clk_tst running and parked. On this commit's RTL it gave 215 passed,
-0 failed and 8 passed, 0 failed.
+from X with clk_tst running and parked, and checks that the memory test bus is
+known and 0 throughout. On the previous commit's RTL it gave 215 passed, 0 failed
+and 8 passed, 0 failed. On this commit's RTL it gave 208 passed, 9 failed and 8
+passed, 0 failed (see Known issues).
 
-make pnr passes on this commit's RTL, with the shared PRPG, at the second
+make pnr passed on the previous commit's RTL, with the shared PRPG, at the second
 attempt: every net routed, no router DRC or antenna violation, and setup, hold,
 recovery and removal met at both corners. The first attempt missed hold at the
 fast corner on clk_mux_sys by 0.06 ns, from the system reset synchronizer into
@@ -314,9 +310,9 @@ clock tree after the clk_sys flops that drive it. The second raised the hold
 margin that syn/pre_cts.tcl adds on clk_mux_sys for the repairs from 0.3 to
 0.45 ns and left clk_mux_tst at 0.3 ns. The dom_si paths of the earlier misses
 are gone with the dom_si multiplexer. The layout's design area is 968,203 um2
-(54 % of the core).
+(54 % of the core), on the 1,100 um high die.
 
-| Figure (make pnr, this commit's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+| Figure (make pnr, shared-PRPG RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
 |---|---|---|---|---|---|---|
 | Setup slack, ns | 2.67 / 5.03 | 14.97 / 15.36 | 29.92 / 30.71 | 3.92 / 8.95 | 1.87 / 3.79 | 17.90 / 20.28 |
 | Hold slack, ns | 0.40 / 0.17 | 0.41 / 0.15 | 0.46 / 0.15 | 1.74 / 0.12 | 8.41 / 6.91 | 1.43 / 0.44 |
@@ -341,7 +337,7 @@ of the two:
 | Hold slack, ns | 0.42 / 0.18 | 0.46 / 0.15 | 0.48 / 0.15 | 1.24 / -0.07 | 8.81 / 7.13 | 1.58 / 0.40 |
 
 Recovery and removal slack are 5.31 and 0.87 ns at the slow corner, 5.86 and
-0.36 ns at the fast one. The second attempt, on this commit's RTL, raised the
+0.36 ns at the fast one. The second attempt, on the shared-PRPG RTL, raised the
 hold margin that syn/pre_cts.tcl adds on the dom_clk clocks from 0.3 to 0.4 ns.
 It routed with no DRC or antenna violation and met setup (clk_mux_sys_fall
 0.40 ns and clk_sys 3.17 ns at the slow corner), but missed hold at the fast
@@ -372,6 +368,9 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
+- make ci: the last clean-clone run took 151.1 CPU-minutes, over the specification's limit of 150, on a machine loaded by a layout and a gate-level run. Its two failures, since corrected, cost about 6 CPU-minutes between them (row 78's failed proof 366 s, the abort proof's error none), and the corrected abort proof adds about 2, so the committed state is expected near 147. No run of the committed state was made, and no suite was made cheaper for memory BIST. The mutant run (4,543 s, up from 3,013) is the place to cut.
+- make gl on the memory BIST RTL: 208 passed, 9 failed, and the wtn_sync_pulse and wtn_ate netlists 8 passed, 0 failed. The RUN_SLICE with PHASE 0x5 and the test-point slice end with a MISR other than the model's (0x2fc9c371fab0c19c against 0xba3ea405e524de0e, and 0xc1fb3fd20d481c0c against 0xfae4821d6c909ada), and so with STATUS, FAIL_MAP and FAULT other than the model's. The RTL passes the same sessions in every top-level test, and the RUN_SLICE, ATE and LOS sessions pass at gate level. The memory test bus is unknown in 16,965 samples from the power-up reset on, with dom_mb_rdata driven unknown. The causes were not found. The synthesized netlist has some 35,000 more buffers than before (see above), which a zero-delay netlist simulation could turn into clock races, but that was not checked. make gl passed (215 and 8) on the previous commit's RTL.
+- make pnr on the memory BIST RTL has not passed. The first attempt, on the 1,100 um die, stopped in global placement with the cells at 133 % of the free core. The second, on the 1,740 x 1,799.3 um die, ended its timing repair after global routing with setup missed by 1.59 ns at the slow corner on prdata[3] (15 endpoints, -14.1 ns in all), APB paths that the taller die stretches, and was still in detailed routing when this commit was made. The previous commit's layout passed every check.
 - Memory BIST, synthesis: make synth gives 44,719 buffers (35,644 of them sg13g2_buf_1) where the shared-PRPG RTL gave 9,561, about 300,000 um2 of the 503,000 um2 that memory BIST added. The flops rose from 4,961 to 6,479. The cause of the buffering was not found. The die grew from 1,100 to 1,799.3 um high, because on the old die global placement found the cells at 133 % of the free core.
 - Memory BIST, gate level: make gl runs no memory test. It checks only that the bus is known and 0 throughout its runs, with dom_mb_rdata unknown. The memory test on the netlist rests on the equivalence of synthesis.
 - Memory BIST, testbench: the coefficient memory's collar and fault hooks are compiled for simulation only (WTN_TB_MEM), so the core under test that kyupy simulates, make test-cut and make faultcov are unchanged and do not see the collar. Faults whose first failure depends on the memory's contents are injected only into testbench memories filled with a known word.
