@@ -369,7 +369,7 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - make ci: the last clean-clone run took 151.1 CPU-minutes, over the specification's limit of 150, on a machine loaded by a layout and a gate-level run. Its two failures, since corrected, cost about 6 CPU-minutes between them (row 78's failed proof 366 s, the abort proof's error none), and the corrected abort proof adds about 2, so the committed state is expected near 147. No run of the committed state was made, and no suite was made cheaper for memory BIST. The mutant run (4,543 s, up from 3,013) is the place to cut.
-- make gl on the memory BIST RTL: 208 passed, 9 failed, and the wtn_sync_pulse and wtn_ate netlists 8 passed, 0 failed. The RUN_SLICE with PHASE 0x5 and the test-point slice end with a MISR other than the model's (0x2fc9c371fab0c19c against 0xba3ea405e524de0e, and 0xc1fb3fd20d481c0c against 0xfae4821d6c909ada), and so with STATUS, FAIL_MAP and FAULT other than the model's. The RTL passes the same sessions in every top-level test, and the RUN_SLICE, ATE and LOS sessions pass at gate level. The memory test bus is unknown in 16,965 samples from the power-up reset on, with dom_mb_rdata driven unknown. The causes were not found. The synthesized netlist has some 35,000 more buffers than before (see above), which a zero-delay netlist simulation could turn into clock races, but that was not checked. make gl passed (215 and 8) on the previous commit's RTL.
+- make gl on the memory BIST RTL: 208 passed, 9 failed, and the wtn_sync_pulse and wtn_ate netlists 8 passed, 0 failed. The RUN_SLICE with PHASE 0x5 and the test-point slice end with a MISR other than the model's (0x2fc9c371fab0c19c against 0xba3ea405e524de0e, and 0xc1fb3fd20d481c0c against 0xfae4821d6c909ada), and so with STATUS, FAIL_MAP and FAULT other than the model's. The RTL passes the same sessions in every top-level test, and the RUN_SLICE, ATE and LOS sessions pass at gate level. The memory test bus is unknown in 16,965 samples from the power-up reset on, with dom_mb_rdata driven unknown. A second run with dom_mb_rdata at 0 gave the same 9 failures, so the unknown read data is not their cause. The causes were not found. The synthesized netlist has some 35,000 more buffers than before (see above), which a zero-delay netlist simulation could turn into clock races, but that was not checked. make gl passed (215 and 8) on the previous commit's RTL.
 - make pnr on the memory BIST RTL has not passed. The first attempt, on the 1,100 um die, stopped in global placement with the cells at 133 % of the free core. The second, on the 1,740 x 1,799.3 um die, ended its timing repair after global routing with setup missed by 1.59 ns at the slow corner on prdata[3] (15 endpoints, -14.1 ns in all), APB paths that the taller die stretches, and was still in detailed routing when this commit was made. The previous commit's layout passed every check.
 - Memory BIST, synthesis: make synth gives 44,719 buffers (35,644 of them sg13g2_buf_1) where the shared-PRPG RTL gave 9,561, about 300,000 um2 of the 503,000 um2 that memory BIST added. The flops rose from 4,961 to 6,479. The cause of the buffering was not found. The die grew from 1,100 to 1,799.3 um high, because on the old die global placement found the cells at 133 % of the free core.
 - Memory BIST, gate level: make gl runs no memory test. It checks only that the bus is known and 0 throughout its runs, with dom_mb_rdata unknown. The memory test on the netlist rests on the equivalence of synthesis.
