@@ -193,16 +193,6 @@ module wtn_mbist
     end
   endfunction
 
-  // A_m, the bit length of WORDS - 1
-  function automatic logic [3:0] address_bits(input logic [MB_WORDS_W-1:0] words);
-    logic [MB_WORDS_W-1:0] top;
-    top = words - MB_WORDS_W'(1);
-    address_bits = '0;
-    for (int b = 0; b < MB_WORDS_W; b++) begin
-      if (top[b]) address_bits = 4'(b + 1);
-    end
-  endfunction
-
   function automatic logic [MB_DATA_W-1:0] width_mask(input logic [5:0] width);
     width_mask = '0;
     for (int b = 0; b < MB_DATA_W; b++) begin
@@ -354,7 +344,7 @@ module wtn_mbist
         item_latency2 <= memories[load_memory].latency == 2'd2;
         item_group <= memories[load_memory].group;
         item_falling <= phase[memories[load_memory].group];
-        item_bits <= address_bits(memories[load_memory].words);
+        item_bits <= mb_address_bits(memories[load_memory].words);
         if (load_segment) begin
           item_base <= segment_base;
           item_last <= segment_last;

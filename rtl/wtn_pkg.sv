@@ -493,4 +493,14 @@ package wtn_pkg;
     return 8'(K_MIN_BASE) + 8'((7'(capture_window(capture)) + 7'd1) >> 1);
   endfunction
 
+  // memory bist: A_m, the bit length of WORDS - 1
+  function automatic logic [3:0] mb_address_bits(input logic [MB_WORDS_W-1:0] words);
+    logic [MB_WORDS_W-1:0] top;
+    top = words - MB_WORDS_W'(1);
+    mb_address_bits = '0;
+    for (int b = 0; b < MB_WORDS_W; b++) begin
+      if (top[b]) mb_address_bits = 4'(b + 1);
+    end
+  endfunction
+
 endpackage

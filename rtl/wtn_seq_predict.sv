@@ -54,16 +54,6 @@ module wtn_seq_predict
     end
   endfunction
 
-  // A_m, the bit length of WORDS - 1
-  function automatic logic [3:0] address_bits(input logic [MB_WORDS_W-1:0] words);
-    logic [MB_WORDS_W-1:0] top;
-    top = words - MB_WORDS_W'(1);
-    address_bits = '0;
-    for (int b = 0; b < MB_WORDS_W; b++) begin
-      if (top[b]) address_bits = 4'(b + 1);
-    end
-  endfunction
-
   function automatic logic seg_words_valid(input logic [MB_WORDS_W-1:0] words);
     return (words != '0) && (words <= MB_WORDS_W'(1 << MB_ADDR_W))
         && ((words & (words - MB_WORDS_W'(1))) == '0);
@@ -221,7 +211,7 @@ module wtn_seq_predict
       item_words <= item_words_next;
       for (int m = 0; m < MB_MEMORIES; m++) begin
         latency[m] <= mbist.mem[m].latency;
-        address_width[m] <= address_bits(mbist.mem[m].words);
+        address_width[m] <= mb_address_bits(mbist.mem[m].words);
       end
       slice_first <= slice_index;
     end

@@ -379,7 +379,6 @@ that fail on purpose and do not fail CI.
 - Memory BIST, testbench: the case generator cannot write the bus trace of an item without operations (the address-line test of a one-word memory), so the random family leaves the bus trace out of those one-slice sessions.
 - Memory BIST, formal: wtn_fv_mbist holds under its assumptions on the sequencer and clock controller strobes (shift_early one cycle ahead of shift, one exit per session, two edges or, when late, one edge before x0, the configuration held in a session, no capture pulse at a shift edge or before a falling-phase shift). wtn_mbist_chk reads the pulses from wtn_occ's gate enables. Its shift-pulse assertions run in top-level tests with memory BIST on.
 - Memory BIST, constraints: the SDC gives paths between a falling-phase launch or sample and a rising capture pulse of one group two and a half periods, resting on the clock controller's spacing of the two kinds of pulse. That spacing is checked by the occ tests and the monitor, not by a timing run of those paths in simulation. The rising-phase read data is also timed into the falling-edge sampler, which is never used for it.
-- Memory BIST, duplicate: the address width A_m is computed by one function in wtn_mbist and another in wtn_seq_predict. It stays so because the layout ran on this RTL text.
 - Shared PRPG: a system reset is asynchronous to clk_tst, so one that comes in an ATE shift can cut a tester step in the generator, and one that ends before the mux is back on clk_sys leaves the generator uncleared. Neither state is read, because every slice loads its seed and every ATE pattern clears the generator at its mask load. This is reasoned, and tested only by the system-reset cases of ate_end_slice_reset and ate_sys_reset_*, which run zero-delay and without metastability. The SDC names the reset as the one event on the clk_sys to clk_mux_tst path.
 - Shared PRPG: the proof wtn_fv_prpg takes as given that a clk_sys edge reaches the generator only with the mux's clk_sys gate enabled and a clk_tst edge only with its clk_tst gate enabled. That follows from the mux's gate latches, and no proof ties it to the mux output that clocks the generator. Its twins in wtn_prpg_chk read the enables as sampled at the generator's edge, so in simulation they tell the clocks apart by the enables, not by the edge's source.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
