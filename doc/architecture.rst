@@ -82,9 +82,19 @@ synchronizer), wtn_sync_handshake (request and acknowledge with a held data
 word), wtn_rst_sync (reset synchronizer), wtn_clk_gate (latch-based clock gate,
 sg13g2_slgcp_1 on IHP SG13G2), wtn_clk_gate_fall (the same gate on the
 inverted clock, sg13g2_inv_1 and sg13g2_slgcp_1), wtn_clk_or (clock merge,
-sg13g2_or2_1), wtn_clk_mux (glitch-free two-clock mux) and
-wtn_ram_1p (single-port RAM, IHP RM_IHPSG13_1P_256x64 macros in synthesis). The
-bound checker of each unit is wtn_<unit>_chk in rtl/chk.
+sg13g2_or2_1), wtn_clk_inv (clock inverter, sg13g2_inv_1), wtn_clk_mux
+(glitch-free two-clock mux) and wtn_ram_1p (single-port RAM, IHP
+RM_IHPSG13_1P_256x64 macros in synthesis). The bound checker of each unit is
+wtn_<unit>_chk in rtl/chk.
+
+Every cell on a clock path is a library cell that a clock wrapper places by
+name, so no clock logic is left to synthesis. The falling-edge flops of each
+clock are written as rising-edge flops on one inverted copy of it from
+wtn_clk_inv: clk_sys_n in wtn_top for wtn_misr, wtn_occ, wtn_clk_mux and
+wtn_mbist, the inverted clk_tst in wtn_clk_mux, and the inverted tck in wtn_tap
+for tdo. The falling-phase group gates keep the inverter of their own wrapper.
+wtn_clk_mux merges its two gated clocks in a wtn_clk_or, as wtn_occ merges the
+rising and falling gate of each group.
 
 Clock domains and crossings
 ---------------------------

@@ -18,6 +18,7 @@ wtn_rst_sync.sv
 wtn_clk_gate.sv
 wtn_clk_gate_fall.sv
 wtn_clk_or.sv
+wtn_clk_inv.sv
 wtn_clk_mux.sv
 wtn_ram_1p.sv
 wtn_crc32.sv

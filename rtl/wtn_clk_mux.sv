@@ -1,5 +1,6 @@
 module wtn_clk_mux (
     input  logic clk_a,
+    input  logic clk_a_n,
     input  logic rst_a,
     input  logic clk_b,
     // asynchronous reset of the clk_b side, also synchronized into clk_a by the caller
@@ -45,6 +46,7 @@ module wtn_clk_mux (
   logic                     active_b;
   logic                     clock_a_gated;
   logic                     clock_b_gated;
+  logic                     clk_b_n;
 
   // clk_a side
   always_ff @(posedge clk_a) begin
@@ -133,11 +135,16 @@ module wtn_clk_mux (
 
   // gate state after the falling edge, when the gate latch has taken the enable
   // no reset: a reset value would claim an open gate while clk_b still owns the output
-  always_ff @(negedge clk_a) begin
+  always_ff @(posedge clk_a_n) begin
     active_a <= open_a;
   end
 
   // clk_b side
+  wtn_clk_inv u_inv_b (
+      .clk  (clk_b),
+      .clk_n(clk_b_n)
+  );
+
   // asynchronous reset on purpose: clk_b may never run while rst_b_n is asserted
   always_ff @(posedge clk_b or negedge rst_b_n) begin
     if (!rst_b_n) begin
@@ -158,7 +165,7 @@ module wtn_clk_mux (
   assign open_b = request_b_sync[SYNC_STAGES-1] & ~active_a_sync[SYNC_STAGES-1] &
       ~block_b_sync[SYNC_STAGES-1] & ~block_now;
 
-  always_ff @(negedge clk_b or negedge rst_b_n) begin
+  always_ff @(posedge clk_b_n or negedge rst_b_n) begin
     if (!rst_b_n) begin
       active_b <= 1'b0;
     end else begin
@@ -181,6 +188,10 @@ module wtn_clk_mux (
       .gclk   (clock_b_gated)
   );
 
-  assign clk_out = clock_a_gated | clock_b_gated;
+  wtn_clk_or u_merge (
+      .clk_a  (clock_a_gated),
+      .clk_b  (clock_b_gated),
+      .clk_out(clk_out)
+  );
 
 endmodule

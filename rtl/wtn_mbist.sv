@@ -2,6 +2,7 @@ module wtn_mbist
   import wtn_pkg::*;
 (
     input logic clk,
+    input logic clk_n,
     input logic rst,
 
     wtn_mbist_if.mbist mbist_if,
@@ -527,7 +528,7 @@ module wtn_mbist
     end
   end
 
-  always_ff @(negedge clk) begin
+  always_ff @(posedge clk_n) begin
     if (rst) begin
       fall_bus <= '0;
     end else begin
@@ -640,7 +641,7 @@ module wtn_mbist
   // read data, sampled on both edges
   // A falling-edge sample is taken again on the next rising edge, so both kinds reach the
   // compare in the same cycle.
-  always_ff @(negedge clk) begin
+  always_ff @(posedge clk_n) begin
     if (rst) begin
       rdata_fall <= '0;
     end else begin

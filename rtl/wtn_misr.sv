@@ -3,6 +3,7 @@ module wtn_misr
   import wtn_tables_pkg::*;
 (
     input logic clk,
+    input logic clk_n,
     input logic rst,
     input logic [NUM_CHAINS-1:0] dom_so,
     input logic [NUM_TP-1:0] dom_tp_obs,
@@ -57,7 +58,7 @@ module wtn_misr
   // falling-edge sample
   // A falling-phase group shifts on the falling edge half a period before the rising edge that
   // takes its unload, so its dom_so is sampled on that falling edge, before the shift changes it.
-  always_ff @(negedge clk) begin
+  always_ff @(posedge clk_n) begin
     if (rst) begin
       so_fall <= '0;
     end else begin

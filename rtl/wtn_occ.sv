@@ -4,6 +4,7 @@ module wtn_occ
     parameter int unsigned STOP_CYCLES = 4
 ) (
     input  logic                               clk_sys,
+    input  logic                               clk_sys_n,
     input  logic                               rst,
     input  logic                               clk_tst,
     input  logic                               rst_tst_n,
@@ -183,6 +184,7 @@ module wtn_occ
 
   wtn_clk_mux u_mux (
       .clk_a  (clk_sys),
+      .clk_a_n(clk_sys_n),
       .rst_a  (rst),
       .clk_b  (clk_tst),
       .rst_b_n(rst_tst_n),
@@ -276,7 +278,7 @@ module wtn_occ
     assign fall_next[g] = fall_shift && shift_phase[g] && !sys_enable[g];
   end
 
-  always_ff @(negedge clk_sys) begin
+  always_ff @(posedge clk_sys_n) begin
     if (rst) begin
       fall_enable <= '0;
     end else begin

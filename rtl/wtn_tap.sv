@@ -67,6 +67,7 @@ module wtn_tap
   logic update_dropped;
   logic cfg_update;
   logic shift_out;
+  logic tck_n;
 
   // state machine
   always_comb begin
@@ -188,7 +189,12 @@ module wtn_tap
     end
   end
 
-  always_ff @(negedge tck or negedge trst_n) begin
+  wtn_clk_inv u_tck_inv (
+      .clk  (tck),
+      .clk_n(tck_n)
+  );
+
+  always_ff @(posedge tck_n or negedge trst_n) begin
     if (!trst_n) begin
       tdo <= 1'b0;
       tdo_en <= 1'b0;

@@ -96,6 +96,13 @@ module wtn_top
   wtn_mbist_if mbist_if ();
 
   logic mux_clk;
+  logic clk_sys_n;
+
+  // one inverted clk_sys for every falling-edge flop
+  wtn_clk_inv u_clk_sys_inv (
+      .clk  (clk_sys),
+      .clk_n(clk_sys_n)
+  );
 
   // system reset
   wtn_rst_sync u_rst_sys (
@@ -227,6 +234,7 @@ module wtn_top
   // scan-out
   wtn_misr u_misr (
       .clk       (clk_sys),
+      .clk_n     (clk_sys_n),
       .rst       (rst),
       .dom_so    (dom_so),
       .dom_tp_obs(dom_tp_obs),
@@ -240,6 +248,7 @@ module wtn_top
   // domain clocks
   wtn_occ u_occ (
       .clk_sys  (clk_sys),
+      .clk_sys_n(clk_sys_n),
       .rst      (rst),
       .clk_tst  (clk_tst),
       .rst_tst_n(rst_tst_n),
@@ -275,6 +284,7 @@ module wtn_top
   // memory bist
   wtn_mbist u_mbist (
       .clk         (clk_sys),
+      .clk_n       (clk_sys_n),
       .rst         (rst),
       .mbist_if    (mbist_if.mbist),
       .occ_if      (occ_if.mbist),

@@ -24,6 +24,7 @@ module wtn_fv_clk_mux #(
   localparam int unsigned LATENCY_W = $clog2(LATENCY + 1);
   localparam int unsigned HELD_W = $clog2(POWER_UP_EDGES + 1);
 
+  logic clk_a_n;
   logic rst_b_a;
   logic clk_out;
   logic open_a;
@@ -57,8 +58,11 @@ module wtn_fv_clk_mux #(
       .rst     (rst_b_a)
   );
 
+  assign clk_a_n = ~clk_a;
+
   wtn_clk_mux u_dut (
       .clk_a  (clk_a),
+      .clk_a_n(clk_a_n),
       .rst_a  (rst_a),
       .clk_b  (clk_b),
       .rst_b_n(rst_b_n),

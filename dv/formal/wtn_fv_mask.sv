@@ -32,6 +32,7 @@ module wtn_fv_mask
   logic started;
   logic [NUM_CHAINS-1:0] chain_mask;
   logic [NUM_TP-1:0] point_mask;
+  logic clk_n;
   logic clk_last;
   logic [CONTROLS_W-1:0] controls;
   logic [CONTROLS_W-1:0] controls_last;
@@ -44,6 +45,7 @@ module wtn_fv_mask
   assign xctl_if.ate = ate;
   assign ctrl_if.cfg.shift.phase = phase;
   assign occ_if.capture_pulse = capture_pulse;
+  assign clk_n = ~clk;
 
   wtn_xctl u_xctl (
       .clk           (clk),
@@ -74,15 +76,16 @@ module wtn_fv_mask
     assign misr_if.interval_unload = 1'b0;
 
     wtn_misr u_misr (
-        .clk    (clk),
-        .rst    (rst),
+        .clk       (clk),
+        .clk_n     (clk_n),
+        .rst       (rst),
         .dom_so    (side == 0 ? so_a : so_b),
         .dom_tp_obs(side == 0 ? obs_a : obs_b),
         .misr_if   (misr_if.misr),
         .mask_if   (mask_if.misr),
         .occ_if    (occ_if.misr),
-        .ctrl_if(misr_ctrl.misr),
-        .cfg_if (ctrl_if.cfg_rd)
+        .ctrl_if   (misr_ctrl.misr),
+        .cfg_if    (ctrl_if.cfg_rd)
     );
   end
 

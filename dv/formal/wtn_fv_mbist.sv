@@ -57,6 +57,7 @@ module wtn_fv_mbist
 
   // solver-step history
   logic [STEP_W-1:0] steps = '0;
+  logic clk_n;
   logic clk_last;
   inputs_t inputs_last;
   logic checking;
@@ -102,8 +103,11 @@ module wtn_fv_mbist
     ctrl_if.cfg = cfg;
   end
 
+  assign clk_n = ~clk;
+
   wtn_mbist u_mbist (
       .clk         (clk),
+      .clk_n       (clk_n),
       .rst         (rst),
       .mbist_if    (mbist_if.mbist),
       .occ_if      (occ_if.mbist),

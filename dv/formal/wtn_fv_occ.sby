@@ -22,11 +22,10 @@ phase: abc orpos; pdr
 
 [script]
 train: read_slang wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_fv_occ_gate.sv wtn_occ.sv wtn_fv_occ_train.sv --top wtn_fv_occ_train
-switch: read_slang -G TESTER_RESETS=0 wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_clk_gate.sv wtn_clk_gate_fall.sv wtn_clk_or.sv wtn_clk_mux.sv wtn_occ.sv wtn_fv_occ.sv --top wtn_fv_occ
-switch_tester_reset: read_slang -G TESTER_RESETS=1 wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_clk_gate.sv wtn_clk_gate_fall.sv wtn_clk_or.sv wtn_clk_mux.sv wtn_occ.sv wtn_fv_occ.sv --top wtn_fv_occ
-phase: read_slang -G TESTER_RESETS=0 -G PHASES=1 wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_clk_gate.sv wtn_clk_gate_fall.sv wtn_clk_or.sv wtn_clk_mux.sv wtn_occ.sv wtn_fv_occ.sv --top wtn_fv_occ
+switch: read_slang -G TESTER_RESETS=0 wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_clk_gate.sv wtn_clk_gate_fall.sv wtn_clk_or.sv wtn_clk_inv.sv wtn_clk_mux.sv wtn_occ.sv wtn_fv_occ.sv --top wtn_fv_occ
+switch_tester_reset: read_slang -G TESTER_RESETS=1 wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_clk_gate.sv wtn_clk_gate_fall.sv wtn_clk_or.sv wtn_clk_inv.sv wtn_clk_mux.sv wtn_occ.sv wtn_fv_occ.sv --top wtn_fv_occ
+phase: read_slang -G TESTER_RESETS=0 -G PHASES=1 wtn_pkg.sv wtn_ctrl_if.sv wtn_occ_if.sv wtn_rst_sync.sv wtn_clk_gate.sv wtn_clk_gate_fall.sv wtn_clk_or.sv wtn_clk_inv.sv wtn_clk_mux.sv wtn_occ.sv wtn_fv_occ.sv --top wtn_fv_occ
 train: prep -top wtn_fv_occ_train
-train: setparam -set CLK_POLARITY 1 r:CLK_POLARITY=0
 switch: prep -top wtn_fv_occ
 switch_tester_reset: prep -top wtn_fv_occ
 phase: prep -top wtn_fv_occ
@@ -46,6 +45,7 @@ phase: select -assert-none w:gclk %co:+[CLK] c:* %i
 ../../rtl/wtn_clk_gate.sv
 ../../rtl/wtn_clk_gate_fall.sv
 ../../rtl/wtn_clk_or.sv
+../../rtl/wtn_clk_inv.sv
 ../../rtl/wtn_clk_mux.sv
 ../../rtl/wtn_occ.sv
 wtn_fv_occ.sv

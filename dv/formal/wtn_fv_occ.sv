@@ -31,6 +31,7 @@ module wtn_fv_occ
   wtn_ctrl_if ctrl_if ();
 
   logic [NUM_GROUPS-1:0] dom_clk;
+  logic clk_sys_n;
 
   // solver-step history
   logic clk_sys_last;
@@ -67,9 +68,11 @@ module wtn_fv_occ
   assign occ_if.tst_shift = tst_shift;
   assign ctrl_if.cfg.capture = capture_cfg;
   assign ctrl_if.cfg.shift = shift_cfg;
+  assign clk_sys_n = ~clk_sys;
 
   wtn_occ u_dut (
       .clk_sys  (clk_sys),
+      .clk_sys_n(clk_sys_n),
       .rst      (rst),
       .clk_tst  (clk_tst),
       .rst_tst_n(rst_tst_n),

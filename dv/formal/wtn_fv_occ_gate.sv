@@ -39,6 +39,7 @@ endmodule
 
 module wtn_clk_mux (
     input  logic clk_a,
+    input  logic clk_a_n,
     input  logic rst_a,
     input  logic clk_b,
     input  logic rst_b_n,
@@ -54,7 +55,7 @@ module wtn_clk_mux (
 
   logic unused;
 
-  assign unused = ^{rst_a, clk_b, rst_b_n, rst_b_a, sel_b, force_a};
+  assign unused = ^{clk_a_n, rst_a, clk_b, rst_b_n, rst_b_a, sel_b, force_a};
   assign clk_out = clk_a;
   assign open_a = 1'b1;
   assign open_b = 1'b0;

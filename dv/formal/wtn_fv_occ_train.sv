@@ -52,6 +52,7 @@ module wtn_fv_occ_train
 
   wtn_occ u_dut (
       .clk_sys  (clk_sys),
+      .clk_sys_n(clk_sys),
       .rst      (rst),
       .clk_tst  (1'b0),
       .rst_tst_n(1'b1),

@@ -17,12 +17,14 @@ module mbist_tb;
   localparam int STAGE_HOLD = 4;
 
   logic clk = 1'b0;
+  logic clk_n;
   logic rst = 1'b1;
   int edge_count = -20;
   int errors = 0;
   string test_name;
 
   always #(HALF_PERIOD) clk = ~clk;
+  assign clk_n = ~clk;
 
   task automatic error(input string text);
     errors++;
@@ -136,6 +138,7 @@ module mbist_tb;
 
   wtn_mbist u_dut (
       .clk,
+      .clk_n,
       .rst,
       .mbist_if(mbist_if.mbist),
       .occ_if(occ_if.mbist),

@@ -10,6 +10,7 @@ module misr_tb;
   localparam int unsigned MAX_WINDOW = 2 * SE_SETTLE + NUM_GROUPS * MAX_PULSES;
 
   logic clk;
+  logic clk_n;
   logic rst;
   logic [NUM_CHAINS-1:0] dom_so;
   logic [NUM_TP-1:0] dom_tp_obs;
@@ -22,6 +23,7 @@ module misr_tb;
 
   wtn_misr u_misr (
       .clk(clk),
+      .clk_n(clk_n),
       .rst(rst),
       .dom_so(dom_so),
       .dom_tp_obs(dom_tp_obs),
@@ -45,6 +47,8 @@ module misr_tb;
       #HIGH_TIME clk = 0;
     end
   end
+
+  assign clk_n = ~clk;
 
   int unsigned cycle;
   int unsigned errors;

@@ -15,6 +15,7 @@ module occ_tb;
   localparam int unsigned MAX_EDGES = 1 << 20;
 
   logic clk_sys;
+  logic clk_sys_n;
   logic clk_tst;
   logic rst;
   logic rst_tst_n;
@@ -28,6 +29,7 @@ module occ_tb;
       .STOP_CYCLES(STOP_CYCLES)
   ) dut (
       .clk_sys(clk_sys),
+      .clk_sys_n(clk_sys_n),
       .rst(rst),
       .clk_tst(clk_tst),
       .rst_tst_n(rst_tst_n),
@@ -52,6 +54,8 @@ module occ_tb;
       #SYS_HIGH clk_sys = 0;
     end
   end
+
+  assign clk_sys_n = ~clk_sys;
 
   // tester edges are kept 150 ps away from clk_sys edges, so that no sample is a tie
   function automatic bit near_sys_edge(input realtime t);
