@@ -154,7 +154,7 @@ run-top-%: $(CUT_PICKLE) $(CUT_SCAN_PICKLE)
 
 # outside ci: ihp sg13g2 synthesis and layout, and the netlist started from x
 synth:
-	syn/flow.sh synth && syn/flow.sh timing 1_synth
+	syn/flow.sh synth && python3 syn/check_clocks.py && syn/flow.sh timing 1_synth
 
 # pnr ends with syn/check_pnr.py: routed, no DRC or antenna violation, setup and hold met
 pnr:

@@ -16,6 +16,28 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 15625
 
+# Synthesis reads a copy of the typical library held at its 50k wire-load model. abc buffers
+# and sizes against the model that the library picks by logic area, and this block's logic lies
+# near 317,520 um2, where the 100k model begins. That model puts about three times the wire
+# capacitance on every net, and under it abc buffered nearly every net with two or more loads.
+# The layout corners read the kit's own files.
+SYNTH_LIB_DIR ?= $(CURDIR)/synth_libs
+SYNTH_STDCELL_LIB = $(SYNTH_LIB_DIR)/sg13g2_stdcell_typ_1p20V_25C.lib
+export LIB_FILES = $(SYNTH_STDCELL_LIB) $(ADDITIONAL_TYP_LIBS)
+
+$(SYNTH_STDCELL_LIB): $(FLOW_HOME)/platforms/$(PLATFORM)/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+	mkdir -p $(@D)
+	sed -e '/default_wire_load_selection/d' \
+	  -e 's/default_wire_load : "1k";/default_wire_load : "50k";/' $< >$@.tmp
+	if grep -q default_wire_load_selection $@.tmp || ! grep -q 'default_wire_load : "50k";' $@.tmp; then \
+	  echo "config.mk: no wire-load setting to change in $<" >&2; exit 1; fi
+	mv $@.tmp $@
+
+# Yosys names each dom_clk bit after the output wire of its wtn_clk_or wrapper, and the flow's
+# insbuf pass then puts a buffer between that clock cell and the port. Without insbuf the netlist
+# joins them by an assign, and no cell sits on a clock path that the RTL does not place.
+export SYNTH_INSBUF = 0
+
 # corners
 export CORNERS = slow fast
 
