@@ -544,8 +544,10 @@ of the memory that it deselects, so the select and the shared lines of that
 memory fall on the same edge. The shared lines are also forced to 0 at the
 outputs while no select bit is set.
 
-Reads in flight sit in a two-entry pipeline with their expected word, width mask
-and position. It advances at each clock edge of the selected memory's group as
+Reads in flight sit in a two-entry pipeline with their position only. The
+expected word and the width mask are formed again at the compare from that
+position and the configuration, which holds through the session. The pipeline
+advances at each clock edge of the selected memory's group as
 wtn_occ reports it, so a read that straddles a capture window or a slice
 boundary is compared at the right edge. At a read's L-th edge dom_mb_rdata is
 registered on the edge of that pulse, and a falling-edge sample is registered
@@ -562,13 +564,18 @@ The checks sit in wtn_seq_predict beside the existing ones and use its five
 stages, so the verdict comes in the same cycle as before. Stage 1 takes the
 fields and checks their ranges, sums the OPS fields, walks the program's
 operations for the read rule (a prefix scan of a two-bit state over at most 32
-operations) and finds A_m and log2(SEG_WORDS) by priority encoders. Stage 2
-forms WORDS_m x OPS_total and min(SEG_WORDS, WORDS_m) x OPS_total, 13 by 6 bits,
-and NSEG_m by a shift. Stage 3 sums the item lengths of a KEYON and of a
-one-slice session, takes the largest segment item, sums NSEG, and multiplies N
-into the (P+1) x C of stage 2. Stage 4 compares, and stage 5 folds the result
-into cfg_ok. No stage divides. STATUS.MBIST_SEGS comes from the same shifts and
-adders on the registers, registered once.
+operations) and finds A_m and log2(SEG_WORDS) by priority encoders. Every
+item runs OPS_total operations per word, so one multiplier serves both kinds of
+session. Stage 2 sums WORDS_m over the enabled memories for a KEYON session, and
+for a one-slice session takes the largest min(SEG_WORDS, WORDS_m), the larger
+latency breaking a tie, which is the longest segment item whenever the fields
+are valid. It also sums the select and tail edges of the items and the
+address-line items. Stage 3 multiplies the word count by OPS_total, 15 by 6
+bits, adds those edges, and multiplies N into the (P+1) x C of stage 2. Stage 4
+compares, and takes N x the slice length for PREDICT from the same N multiplier,
+which stage 3 no longer needs. Stage 5 folds the result into cfg_ok. No stage
+divides. STATUS.MBIST_SEGS comes from the same shifts and adders on the
+registers, registered once.
 
 The segment index n = i mod NSEG of a one-slice session is formed while its
 command is checked, by five conditional subtractions of 16, 8, 4, 2 and 1 times

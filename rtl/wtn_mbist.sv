@@ -37,7 +37,6 @@ module wtn_mbist
     logic falling;
     logic [1:0] group;
     logic latency2;
-    logic [MB_DATA_W-1:0] mask;
     logic address_test;
     logic [1:0] memory;
     logic [3:0] step;
@@ -49,8 +48,6 @@ module wtn_mbist
   typedef struct packed {
     logic valid;
     logic [1:0] left;
-    logic [MB_DATA_W-1:0] data;
-    logic [MB_DATA_W-1:0] mask;
     mb_position_t position;
   } read_t;
 
@@ -162,9 +159,11 @@ module wtn_mbist
   read_t arrival;
   logic compare_due;
   logic compare_falling;
-  logic [MB_DATA_W-1:0] compare_data;
-  logic [MB_DATA_W-1:0] compare_mask;
   mb_position_t compare_position;
+  logic compare_value;
+  logic [MB_DATA_W-1:0] compare_pattern;
+  logic [MB_DATA_W-1:0] expected;
+  logic [MB_DATA_W-1:0] expected_mask;
   logic [SLICE_W-1:0] compare_slice;
   logic [MB_DATA_W-1:0] rdata_rise;
   logic [MB_DATA_W-1:0] rdata_fall;
@@ -380,7 +379,6 @@ module wtn_mbist
     operation.falling = item_falling;
     operation.group = item_group;
     operation.latency2 = item_latency2;
-    operation.mask = item_mask;
     operation.address_test = item_address_test;
     operation.memory = item_memory;
     operation.step = step;
@@ -572,8 +570,6 @@ module wtn_mbist
     arrival = '0;
     arrival.valid = 1'b1;
     arrival.left = held.latency2 ? 2'd2 : 2'd1;
-    arrival.data = held.data;
-    arrival.mask = held.mask;
     arrival.position = '{
         address: held.addr,
         operation: held.index,
@@ -593,8 +589,6 @@ module wtn_mbist
       reads <= '0;
       compare_due <= 1'b0;
       compare_falling <= 1'b0;
-      compare_data <= '0;
-      compare_mask <= '0;
       compare_position <= '0;
       compare_slice <= '0;
     end else begin
@@ -606,8 +600,6 @@ module wtn_mbist
         end
         if (next[0].valid && next[0].left == '0) begin
           due = 1'b1;
-          compare_data <= next[0].data;
-          compare_mask <= next[0].mask;
           compare_position <= next[0].position;
           compare_slice <= slice;
           compare_falling <= shift_now && read_falling;
@@ -659,6 +651,21 @@ module wtn_mbist
     end
   end
 
+  // expected word of the read at the compare stage
+  // It is formed again from the read's position and the configuration, which holds through
+  // the session, rather than carried with the read through the pipeline.
+  assign compare_value = elements[compare_position.step[2:0]].codes[compare_position.operation][0];
+  assign compare_pattern = background ? (compare_position.address[0] ? {16{2'b01}} : {16{2'b10}}) : '0;
+  assign expected_mask = width_mask(memories[compare_position.memory].width);
+
+  always_comb begin
+    if (compare_position.address_test) begin
+      expected = {MB_DATA_W{compare_position.operation[0]}};
+    end else begin
+      expected = compare_pattern ^ {MB_DATA_W{compare_value}};
+    end
+  end
+
   // compare
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -668,7 +675,7 @@ module wtn_mbist
       diff_slice <= '0;
     end else begin
       diff_valid <= compare_due;
-      diff <= ((compare_falling ? rdata_fall_late : rdata_rise) ^ compare_data) & compare_mask;
+      diff <= ((compare_falling ? rdata_fall_late : rdata_rise) ^ expected) & expected_mask;
       diff_position <= compare_position;
       diff_slice <= compare_slice;
     end
@@ -728,10 +735,10 @@ module wtn_mbist
   assign ctrl_if.mbist_status1 = status1;
   assign ctrl_if.mbist_status2 = status2;
 
-  // the write strobe of a held operation starts no read
+  // the write strobe and data of a held operation are not compared
   // verilator lint_off UNUSEDSIGNAL
   logic held_unused;
-  assign held_unused = held.we;
+  assign held_unused = ^{held.we, held.data};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

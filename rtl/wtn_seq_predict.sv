@@ -41,6 +41,8 @@ module wtn_seq_predict
   localparam int unsigned OPS_TOTAL_W = 6;
   localparam int unsigned ITEM_W = MB_WORDS_W + OPS_TOTAL_W;
   localparam int unsigned NEED_W = ITEM_W + 2;
+  localparam int unsigned WORDS_SUM_W = MB_WORDS_W + 2;
+  localparam int unsigned FIXED_W = 9;
   localparam int unsigned SEGS_W = MB_WORDS_W + 2;
   localparam logic [5:0] SEGS_SATURATED = 6'd63;
 
@@ -246,9 +248,14 @@ module wtn_seq_predict
   logic diag_enable_2;
   logic fields_ok_2;
 
-  // stage 2: memory bist item lengths
-  logic [MB_MEMORIES-1:0][ITEM_W-1:0] item_2;
-  logic [7:0] address_items_2;
+  // stage 2: memory bist words and fixed edges of the items
+  // Every item runs the same operations per word, so one product at stage 3 serves the sum
+  // of a KEYON session and the longest segment item of a one-slice session. With valid
+  // fields the longest item is the one of most words, the larger latency breaking a tie, and
+  // with invalid fields the verdict is a refusal whatever the product.
+  logic [WORDS_SUM_W-1:0] mb_words_2;
+  logic [FIXED_W-1:0] mb_fixed_2;
+  logic [OPS_TOTAL_W-1:0] ops_total_2;
   logic [5:0] segs_2;
   logic [SLICE_W-1:0] slice_first_2;
   logic mb_on_2;
@@ -257,15 +264,36 @@ module wtn_seq_predict
 
   always_ff @(posedge clk) begin
     logic [7:0] address_items;
+    logic [WORDS_SUM_W-1:0] words_sum;
+    logic [FIXED_W-1:0] fixed_sum;
+    logic [MB_WORDS_W-1:0] longest_words;
+    logic [2:0] longest_fixed;
+    logic [2:0] item_fixed;
     address_items = '0;
+    words_sum = '0;
+    fixed_sum = '0;
+    longest_words = '0;
+    longest_fixed = '0;
     for (int m = 0; m < MB_MEMORIES; m++) begin
-      item_2[m] <= mb_enable[m]
-          ? ITEM_W'(item_words[m] * ops_total) + ITEM_W'(1) + ITEM_W'(latency[m]) : '0;
+      item_fixed = 3'd1 + 3'(latency[m]);
       if (mb_enable[m]) begin
         address_items = address_items + 8'd1 + 8'({address_width[m], 2'b00}) + 8'(latency[m]);
+        words_sum = words_sum + WORDS_SUM_W'(item_words[m]);
+        fixed_sum = fixed_sum + FIXED_W'(item_fixed);
+        if ({item_words[m], item_fixed} > {longest_words, longest_fixed}) begin
+          longest_words = item_words[m];
+          longest_fixed = item_fixed;
+        end
       end
     end
-    address_items_2 <= address_items;
+    if (mb_keyon) begin
+      mb_words_2 <= words_sum;
+      mb_fixed_2 <= fixed_sum;
+    end else begin
+      mb_words_2 <= WORDS_SUM_W'(longest_words);
+      mb_fixed_2 <= FIXED_W'(address_items) + FIXED_W'(longest_fixed);
+    end
+    ops_total_2 <= ops_total;
     segs_2 <= mbist_segs;
     slice_first_2 <= slice_first;
     mb_on_2 <= mb_enable != '0;
@@ -307,17 +335,8 @@ module wtn_seq_predict
   logic mb_ok_3;
 
   always_ff @(posedge clk) begin
-    logic [NEED_W-1:0] keyon_need;
-    logic [ITEM_W-1:0] longest;
     logic [SLICE_W:0] rest;
-    keyon_need = '0;
-    longest = '0;
-    for (int m = 0; m < MB_MEMORIES; m++) begin
-      keyon_need = keyon_need + NEED_W'(item_2[m]);
-      if (item_2[m] > longest) longest = item_2[m];
-    end
-    mb_need <= mb_keyon_2 ? keyon_need : NEED_W'(address_items_2) + NEED_W'(longest);
-    mb_have <= SESSION_W'(slice_count_2 * shift_cycles);
+    mb_need <= NEED_W'(mb_words_2 * ops_total_2) + NEED_W'(mb_fixed_2);
 
     // n = i mod NSEG for i below 32, by subtracting 16, 8, 4, 2 and 1 times NSEG
     rest = {1'b0, slice_first_2};
@@ -352,13 +371,26 @@ module wtn_seq_predict
   logic mb_ok_4;
   logic [SLICE_W-1:0] segment_4;
 
+  // slice products
+  // N x (P+1) x C for the memory bist fit is taken at stage 3 and N x the slice length at
+  // stage 4, so one multiplier serves both in turn. slice_count_2 holds through both stages.
+  logic [SLICE_LEN_W-1:0] slice_factor;
+  logic [SESSION_W-1:0] slice_product;
+
+  assign slice_factor = valid[1] ? shift_cycles : slice_length;
+  assign slice_product = SESSION_W'(slice_count_2 * slice_factor);
+
+  always_ff @(posedge clk) begin
+    if (valid[1]) mb_have <= slice_product;
+    if (valid[2]) session_length <= slice_product;
+  end
+
   always_ff @(posedge clk) begin
     mb_ok_4 <= !mb_on_3 || (mb_ok_3 && (SESSION_W'(mb_need) <= mb_have));
     segment_4 <= segment_3;
   end
 
   always_ff @(posedge clk) begin
-    session_length <= SESSION_W'(slice_count_3 * slice_length);
     reset_hold_4 <= reset_hold_3;
     slice_count_4 <= slice_count_3;
     budget_ok_4 <= (!multi_slice_3 || (slice_length >= slice_budget))
