@@ -493,6 +493,27 @@ mbist_stop           CFG_MBIST.STOP_ON_FAIL ends a KEYON at the slice boundary w
                      nothing, and CFG_SESSION.STOP_ON_FAIL acts on its own.
 mbist_logic_fail     A logic mismatch with memory BIST on: the diagnostic rerun
                      leaves the bus idle and keeps the memory results.
+mbist_progress       MBIST_STATUS2 read back to back while two RUN_SLICE sessions,
+                     one with PHASE 0x5, and a KEYON of two slices run. Every
+                     read equals the model's word at its completion edge, which
+                     includes the operations of that edge. COMPLETE may rise
+                     from the end of the last item to the deadline of its last
+                     compare, because the specification gives it no latency.
+mbist_refusals       Memory BIST register writes from APB and the network refused
+                     while a diagnostic session is pending or runs, and APB
+                     writes refused while a network CLEAR or RUN_SLICE waits for
+                     its answer, in one span of offsets. A network write around
+                     an APB command is applied after the answer. The registers
+                     keep their values and the next sessions match the model.
+mbist_net_run        A KEYON RUN and two RUN_SLICE sessions configured, started
+                     and read through the register network: MISR, STATUS,
+                     FAIL_MAP, FAULT, MBIST_STATUS0 to MBIST_STATUS2, CYCLES and
+                     PREDICT the model's.
+mbist_reset_op       System resets of 5 and 1 cycles while an operation of a
+                     rising-phase or a falling-phase memory is on the bus: the
+                     bus 0 from edge e1 + 2, a CFG_MBIST write set up in the
+                     first cycle after the reset completing at edge r + 2, reset
+                     values, then a RUN_SLICE against the model.
 ===================  ==============================================================
 
 ATE and TAP tests

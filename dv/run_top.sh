@@ -351,6 +351,10 @@ TESTS+=(
   "mbist_end_wake 158 +case=$CASES/random_mbist_1002"
   "mbist_end_reset 159 +case=$CASES/random_mbist_1003"
   "mbist_end_watchdog 160 +case=$CASES/random_mbist_1004"
+  "mbist_progress 161 $(mbist_case mbist_progress) +watchdog=60000"
+  "mbist_refusals 162 $(mbist_case mbist_refusals) +watchdog=400000"
+  "mbist_net_run 163 $(mbist_case mbist_net_session) +watchdog=250000"
+  "mbist_reset_op 164 $(mbist_case mbist_reset_op) +watchdog=40000"
 )
 
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;

@@ -16,11 +16,13 @@
 #   slices_run <r> <count>                   first_slice|last_slice <r> <slice index>
 #   edges|reads|writes <r> <memory> <count>  clock edges at which the memory samples its select set
 #   sel <r> <memory> <half period> <we> <re> <addr> <wdata> <read word>
+#   progress_<edge> <r> <MBIST_STATUS2>      as a read completing at that edge returns it, edges 0 to x0
+#   complete_from|complete_by <r> <edge>     span in which COMPLETE may rise, 0 without COMPLETE
 # Edges count clk_sys edges from edge 0 of the session, and half periods count rising edge e as 2e
 # and the falling edge before it as 2e - 1. The sel lines list every clock edge of a memory with
 # its select set, in time order, for a run with "trace". The read word flag marks wdata that the
 # model leaves open (a read, or the tail after one); it is filled with the word that the read
-# expects.
+# expects. The progress lines are written for a run with "progress".
 #
 # Fault kinds: 0 stuck-at, 1 transition (flag 1 rising), 2 inversion coupling, 3 idempotent
 # coupling, 4 state coupling (flag = aggressor state), 5 address bit (bit, value), 6 stuck bit of
@@ -246,6 +248,10 @@ def run_lines(index, run, case, config, mismatched):
         lines.append(f'writes {index:x} {memory:x} {sum(operation.write for operation in issued):x}')
     if trace:
         lines += bus_lines(index, result)
+    if run.get('progress'):
+        lines += [f'progress_{edge:x} {index:x} {word:x}' for edge, word in mb.progress(session, result)]
+        first, last = mb.complete_window(session, result) or (0, 0)
+        lines += [f'complete_from {index:x} {first:x}', f'complete_by {index:x} {last:x}']
     return lines, []
 
 

@@ -511,6 +511,72 @@ def one_slice_sequence():
 
 
 @check
+def progress_while_running():
+    # the one-slice sequence above: operation edge j is shift edge 5 + j in window 0, and 11 + j in
+    # window 1 after the 6 capture cycles
+    mbist = config({0: mb.Descriptor(words=4, width=8), 1: mb.Descriptor(words=1, width=8, latency=2),
+                    3: mb.Descriptor(words=8, width=8)}, seg_words=4)
+    cfg = session()
+    result = run_one(mbist, cfg, 3)
+    words = dict(mb.progress(cfg, result))
+    assert sorted(words) == list(range(result.x0 + 1))
+    segment = 3 << 23
+    assert all(words[edge] == segment for edge in range(7))
+    assert words[7] == segment | 0b101
+    assert words[8] == segment | 0b101 | 1 << 9 | 1 << 11
+    assert words[14] == segment | 0b101 | 1 << 5 | 3 << 9 | 2 << 11
+
+    # memory 1 has one word and no operation, so the position stays on memory 0 until edge 20
+    assert words[19] == words[14] and words[20] == segment | 0b101 | 3 << 3
+
+    # the last read (edge 79) is compared at the tail edge 80, so COMPLETE may rise from 80 and must
+    # by the compare's deadline 88
+    assert mb.complete_window(cfg, result) == (80, 88)
+    assert words[87] == result.status2() & ~0b10 and words[88] == result.status2()
+    assert all(words[edge] == result.status2() for edge in range(88, result.x0 + 1))
+
+    # every word is the last operation up to the edge, whatever the phase of the group. A session
+    # aborted at edge a issues the operations before x0 = a + 2, so it ends with the position of edge
+    # a + 1, and with COMPLETE when the last item ended by then
+    sessions = [(config({0: mb.Descriptor(words=8, width=8)}), keyon(2, chain_len=4)),
+                (config({0: mb.Descriptor(words=8, width=8)}), keyon(2, chain_len=4, phase=0b0001)),
+                (config({0: mb.Descriptor(words=6, width=8), 3: mb.Descriptor(words=3, width=8, latency=2, group=1)}),
+                 keyon(2, chain_len=4, capture=wm.Capture(pulses=(1, 3, 2, 2)), phase=0b0010))]
+    for mbist, cfg in sessions:
+        result = mb.run_session(mbist, cfg)
+        words = dict(mb.progress(cfg, result))
+        timeline = mb.Timeline(cfg)
+        issued = [timeline.shift_edge(operation.edge)[3] for operation in result.issued]
+        assert issued == sorted(issued) and len(set(issued)) == len(issued)
+        assert result.complete and words[result.x0] == result.status2()
+        for edge, word in words.items():
+            count = sum(1 for issued_edge in issued if issued_edge <= edge)
+            if count:
+                operation = result.issued[count - 1]
+                assert word & 0x7FFFFD == mb.status2_word(True, False, operation, 0), (edge, hex(word))
+            else:
+                assert word == 0
+        first, last = mb.complete_window(cfg, result)
+        assert first < last and all(words[edge] & 0b10 == (0b10 if edge >= last else 0) for edge in words)
+        for edge in range(2, result.x0 - 2):
+            aborted = mb.run_session(mbist, cfg, abort=edge)
+            assert aborted.status2() & ~0b10 == words[edge + 1] & ~0b10, (edge, hex(aborted.status2()))
+            assert aborted.complete == (edge + 1 >= first), edge
+
+        # between the two slices the position holds
+        last_shift = wm.slice_edges(cfg, 0)[1]
+        load = wm.slice_edges(cfg, 1)[0]
+        assert len({words[edge] for edge in range(last_shift, load + 1)}) == 1
+
+    # a session cut before its last item ends has no window
+    mbist, cfg = sessions[0]
+    assert mb.complete_window(cfg, mb.run_session(mbist, cfg, abort=20)) is None
+
+    # a refused session has no progress
+    assert mb.progress(session(), run_one(config({0: mb.Descriptor(words=0)}), session(), 0)) == []
+
+
+@check
 def compare_edges():
     # 8 words at latency 1 in group 0, P = 16, C = 4, LOC trains of 2 pulses (W = 6)
     mbist = config({0: mb.Descriptor(words=8, width=8)})

@@ -844,6 +844,42 @@ def run_session(mbist, session, op=wm.OP_RUN, slice_index=0, faults=(), initial=
     return result
 
 
+def complete_window(session, result):
+    """First and last edge of the span in which MBIST_STATUS2.COMPLETE of a completing session may
+    rise, as (first, last), or None. It is clear before the shift edge of the last tail edge of the
+    last item and set from the rising edge by which the session's last compare must have set its
+    failure (Compare.deadline), because COMPLETE needs every read compared and the specification
+    gives it no latency of its own."""
+    if not result.complete:
+        return None
+    timeline = Timeline(session)
+    first = timeline.shift_edge(result.items[-1].end())[3]
+    last = max([first] + [compare.deadline() for compare in result.compares])
+    return first, last
+
+
+def progress(session, result):
+    """MBIST_STATUS2 as a read completing at each rising clk_sys edge 0 to x0 of the session returns
+    it, as (edge, word). A read at edge e shows every operation issued at an operation edge of shift
+    edge e or earlier, the falling edge half a period before e included. COMPLETE is set from the
+    last edge of complete_window, and SEGMENT holds from the accept on."""
+    if result.refused:
+        return []
+    timeline = Timeline(session)
+    issued = [(timeline.shift_edge(operation.edge)[3], operation) for operation in result.issued]
+    window = complete_window(session, result)
+    words = []
+    position = 0
+    last = None
+    for edge in range(result.x0 + 1):
+        while position < len(issued) and issued[position][0] <= edge:
+            last = issued[position][1]
+            position += 1
+        complete = window is not None and window[1] <= edge
+        words.append((edge, status2_word(last is not None, complete, last, result.segment)))
+    return words
+
+
 def select_samples(mbist, session, result, memory):
     """dom_mb_sel[m] as memory m samples it at every clock edge of the session's slices before x0."""
     timeline = Timeline(session)

@@ -250,5 +250,6 @@
   // memory bist
   `include "t_mbist.svh"
   `include "t_mbist_ctl.svh"
+  `include "t_mbist_access.svh"
 
 `undef WTN_TEST
