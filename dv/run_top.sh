@@ -29,6 +29,11 @@ source scripts/memory_slots.sh
 # assignment passed by verilator's -MAKEFLAGS would override it
 CXX_OPT=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1")
 [[ ${MAKEFLAGS:-} == *OPT_FAST=* ]] && CXX_OPT=()
+
+# OUTPUT_GROUPS=0 (the mutant runner's) compiles every generated file on its own in place of a
+# few concatenated ones, so that a mutant's build misses ccache only on the files that changed
+[[ -n ${OUTPUT_GROUPS:-} ]] && CXX_OPT+=(--output-groups "$OUTPUT_GROUPS")
+
 build_bench() {
   take_memory 2
   if ! verilator --binary --timing --assert -O2 "${CXX_OPT[@]}" -j "$JOBS" --timescale 1ps/1ps $TB_WAIVERS $COV_FLAGS \

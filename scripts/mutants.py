@@ -533,7 +533,10 @@ def prove_formal(test, work):
 # ccache hits across the rows: every bench builds in a folder laid out as the repository, with
 # the same relative paths, so that the C++ of a mutant differs from the original's only where the
 # mutated module's code does. The headers are written just before the compile and are taken in
-# as precompiled headers, which ccache caches only with this sloppiness.
+# as precompiled headers, which ccache caches only with this sloppiness. The top-level bench
+# compiles each generated file on its own (OUTPUT_GROUPS=0), because Verilator otherwise joins its
+# 64 MB of C++ into a few files, which nearly every mutant misses. The unit benches keep the joined
+# files, which cost less for the table rows, whose mutants change most of the code.
 SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
 
@@ -545,6 +548,7 @@ def mutant_env(work):
     env["CCACHE_SLOPPINESS"] = f"{sloppiness},{SLOPPINESS}" if sloppiness else SLOPPINESS
     env["CCACHE_BASEDIR"] = str(BUILD_ROOT)
     env["CCACHE_NOHASHDIR"] = "1"
+    env["OUTPUT_GROUPS"] = "0"
     # picked up by the make that verilator starts for the c++ build
     env["MAKEFLAGS"] = f"OPT_FAST={OPT_FAST}" if OPT_FAST else ""
     return env

@@ -34,6 +34,9 @@ case $unit in
     checkers=(wtn_seq_chk wtn_qch_chk wtn_xctl_chk)
     bench=(dv/unit/seq/seq_tb.sv)
     opt=-O1
+    # loops of more than 8 passes stay loops, because unrolling the bench's longer loops took
+    # three quarters of the verilation and nearly doubled the c++
+    cflags=(--unroll-count 8)
     cpu_limit=600
     ;;
   misr)
