@@ -24,6 +24,13 @@ module wtn_gl_tb;
   localparam logic [APB_ADDR_W-1:0] ADDR_MISR_HI = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMP_STATUS = 12'h054;
   localparam logic [APB_ADDR_W-1:0] ADDR_ATE_MASK = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_SESSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_DIAG = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_SHIFT = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_TP = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_MBIST = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MBIST_MEM = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MBIST_STATUS = 12'h0D8;
   // STATUS bits
   localparam int unsigned ST_BUSY = 0;
   localparam int unsigned ST_DONE = 1;
@@ -31,6 +38,7 @@ module wtn_gl_tb;
   localparam int unsigned ST_FAIL = 3;
   localparam int unsigned ST_ABORTED = 4;
   localparam int unsigned ST_ATE = 19;
+  localparam int unsigned ST_MBIST = 20;
   localparam logic [3:0] PHASE_ATE = 4'd10;
   // COMP_STATUS bits
   localparam int unsigned CS_REQUESTED = 0;
@@ -74,6 +82,7 @@ module wtn_gl_tb;
   localparam int unsigned ATE_END_LIMIT = 400;
   localparam int unsigned STREAM_LINES = 8192;
   localparam logic [7:0] START_CODE = 8'hA5;
+  localparam int unsigned MAX_SLICES = 32;
 
   // clocks and resets
   logic clk_sys = 1'b0;
@@ -144,8 +153,7 @@ module wtn_gl_tb;
   wire [31:0] dom_mb_wdata;
   wire dom_mb_we;
   wire dom_mb_re;
-  // no memory answers, so the read data stays unknown throughout
-  wire [31:0] dom_mb_rdata = 'x;
+  wire [31:0] dom_mb_rdata;
   wire [ATE_CHANNELS-1:0] ate_so;
   wire fault_det;
   wire fault_inf;
@@ -270,6 +278,83 @@ module wtn_gl_tb;
       .x_probe       ({PROBE_WIDTH{1'b0}})
   );
 
+  // Memories 1 to 3 of the top-level testbench, each clocked by its group's dom_clk. Memory 0 sits
+  // in the core under test, whose netlist here has no memory test collar. The bus and the read
+  // data carry the same 50 ps as the core under test's wires, for the same reason: the memories
+  // sample on dom_clk, and the block samples the read data on the clk_sys edge that moves it.
+  localparam int unsigned MEMORIES = 4;
+  wire [MEMORIES-1:0] mem_sel;
+  wire [11:0] mem_addr;
+  wire [31:0] mem_wdata;
+  wire mem_we;
+  wire mem_re;
+  wire [31:0] mem1_rdata;
+  wire [31:0] mem2_rdata;
+  wire [31:0] mem3_rdata;
+  wire [31:0] rdata_merged;
+
+  // MBIST_MEM word of each memory: group, latency, width and words
+  function automatic logic [31:0] mem_descriptor(input int unsigned memory);
+    case (memory)
+      0: return {4'd0, 4'd1, 8'd4, 16'd32};
+      1: return {4'd1, 4'd2, 8'd32, 16'd4096};
+      2: return {4'd2, 4'd2, 8'd16, 16'd48};
+      default: return {4'd3, 4'd1, 8'd9, 16'd100};
+    endcase
+  endfunction
+
+  assign #(WIRE_DELAY) mem_sel = dom_mb_sel;
+  assign #(WIRE_DELAY) mem_addr = dom_mb_addr;
+  assign #(WIRE_DELAY) mem_wdata = dom_mb_wdata;
+  assign #(WIRE_DELAY) mem_we = dom_mb_we;
+  assign #(WIRE_DELAY) mem_re = dom_mb_re;
+
+  wtn_gl_mem #(
+      .WORDS  (4096),
+      .WIDTH  (32),
+      .LATENCY(2)
+  ) u_mem1 (
+      .clk     (dom_clk[1]),
+      .mb_sel  (mem_sel[1]),
+      .mb_addr (mem_addr),
+      .mb_wdata(mem_wdata),
+      .mb_we   (mem_we),
+      .mb_re   (mem_re),
+      .mb_rdata(mem1_rdata)
+  );
+
+  wtn_gl_mem #(
+      .WORDS  (48),
+      .WIDTH  (16),
+      .LATENCY(2)
+  ) u_mem2 (
+      .clk     (dom_clk[2]),
+      .mb_sel  (mem_sel[2]),
+      .mb_addr (mem_addr),
+      .mb_wdata(mem_wdata),
+      .mb_we   (mem_we),
+      .mb_re   (mem_re),
+      .mb_rdata(mem2_rdata)
+  );
+
+  wtn_gl_mem #(
+      .WORDS  (100),
+      .WIDTH  (9),
+      .LATENCY(1)
+  ) u_mem3 (
+      .clk     (dom_clk[3]),
+      .mb_sel  (mem_sel[3]),
+      .mb_addr (mem_addr),
+      .mb_wdata(mem_wdata),
+      .mb_we   (mem_we),
+      .mb_re   (mem_re),
+      .mb_rdata(mem3_rdata)
+  );
+
+  assign rdata_merged = (mem_sel[1] === 1'b1 ? mem1_rdata : '0) | (mem_sel[2] === 1'b1 ? mem2_rdata : '0)
+      | (mem_sel[3] === 1'b1 ? mem3_rdata : '0);
+  assign #(WIRE_DELAY) dom_mb_rdata = rdata_merged;
+
   // OTP: the image of the model case, read with no wait state. The netlist runs with zero
   // delays, so every input changes at the falling clk_sys edge, half a period from any edge
   // that samples it.
@@ -310,6 +395,8 @@ module wtn_gl_tb;
     if (tp_session && dom_tp_en === model_tp_en) tp_en_edges++;
     else if (tp_session && dom_tp_en !== '0) tp_en_other++;
   end
+
+  wire [263:0] data_outputs = {prdata, otp_paddr, otp_pwdata, otp_pstrb, otp_pprot, dom_si, tdo};
 
   // control outputs
   wire [NUM_CONTROLS-1:0] controls = {
@@ -397,17 +484,22 @@ module wtn_gl_tb;
     end
   end
 
-  // memory BIST is off in every run, so its bus is known and 0 whenever the controls are watched
+  // The bus and its read data are known whenever the controls are watched, and the bus is 0
+  // outside the memory BIST sessions. Icarus 13 can report a concatenation as unknown when every
+  // bit of it is known, so $isunknown is only given declared nets and variables.
+  bit mbist_session = 1'b0;
   int unsigned bus_unknown = 0;
   int unsigned bus_set = 0;
+  wire [49:0] bus_lines = {dom_mb_sel, dom_mb_addr, dom_mb_wdata, dom_mb_we, dom_mb_re};
+  wire [81:0] bus_all = {bus_lines, dom_mb_rdata};
 
   always @(clk_sys) begin
     #1;
     if (watching) begin
-      if ($isunknown({dom_mb_sel, dom_mb_addr, dom_mb_wdata, dom_mb_we, dom_mb_re})) begin
-        if (bus_unknown == 0) $display("unknown: memory test bus first at %0t, %s", $time, phase);
+      if ($isunknown(bus_all)) begin
+        if (bus_unknown == 0) $display("unknown: memory test bus first at %0t, %s: %b", $time, phase, bus_all);
         bus_unknown++;
-      end else if ({dom_mb_sel, dom_mb_addr, dom_mb_wdata, dom_mb_we, dom_mb_re} != '0) begin
+      end else if (!mbist_session && bus_lines != '0) begin
         if (bus_set == 0) $display("memory test bus set first at %0t, %s", $time, phase);
         bus_set++;
       end
@@ -499,6 +591,7 @@ module wtn_gl_tb;
   logic [31:0] model_cmd;
   logic [31:0] model_predict;
   logic [63:0] model_signature;
+  logic [63:0] slice_signature[MAX_SLICES];
   logic [31:0] model_fail_map;
   bit model_pass;
   int unsigned session_cycles;
@@ -507,7 +600,12 @@ module wtn_gl_tb;
   initial begin
     // every flop starts at x
     #1;
+`ifdef WTN_GL_RTL
+    // a two-valued run of the RTL for trace comparison starts from known values
+    $display("note: two-valued RTL run, the unknown start is not checked");
+`else
     check("start unknown", $isunknown(controls));
+`endif
     repeat (RESET_CYCLES) @(posedge clk_sys);
 
     // reset values of the system domain
@@ -551,7 +649,7 @@ module wtn_gl_tb;
     check("status known", !$isunknown(read_data) && read_error === 1'b0);
     next_phase("TAP access");
 
-    if ($isunknown({prdata, otp_paddr, otp_pwdata, otp_pstrb, otp_pprot, dom_si, tdo})) begin
+    if ($isunknown(data_outputs)) begin
       $display("note: a data output is still unknown");
     end
 
@@ -599,6 +697,16 @@ module wtn_gl_tb;
       tp_session = 1'b0;
     end else begin
       check("no +tp_case given: the test-point session did not run", 1'b0);
+    end
+    next_phase("memory BIST sessions");
+
+    if ($value$plusargs("mbist_case=%s", case_dir)) begin
+      apb_write(ADDR_IRQ_STATUS, 32'h7, read_error);
+      mbist_session = 1'b1;
+      run_mbist_case(case_dir);
+      mbist_session = 1'b0;
+    end else begin
+      check("no +mbist_case given: the memory BIST sessions did not run", 1'b0);
     end
     settle(KNOWN_CYCLES);
     check($sformatf("dom_tp_en known, %0d samples unknown", tp_en_unknown), tp_en_unknown == 0);
@@ -848,8 +956,10 @@ module wtn_gl_tb;
         case_reg_addr.push_back(index[31:0]);
         case_reg_value.push_back(value[31:0]);
       end else if (key == "predict") model_predict = value[31:0];
-      else if (key == "signature") model_signature = value[63:0];
-      else if (key == "cmd") model_cmd = value[31:0];
+      else if (key == "signature") begin
+        model_signature = value[63:0];
+        if (index < MAX_SLICES) slice_signature[index] = value[63:0];
+      end else if (key == "cmd") model_cmd = value[31:0];
       else if (key == "pass") model_pass = value[0];
       else if (key == "fail_map") model_fail_map = value[31:0];
       else if (key == "tp_en") model_tp_en = value[31:0];
@@ -876,7 +986,7 @@ module wtn_gl_tb;
     read_model({case_dir, "/expect.txt"});
     read_model({case_dir, "/model.txt"});
     if (tp_session) begin
-      check("test-point words of the case read", !$isunknown({model_tp_en, model_obs_mask}));
+      check("test-point words of the case read", !$isunknown(model_tp_en) && !$isunknown(model_obs_mask));
       check("case leaves points observed", model_obs_mask !== '1);
       x_points = model_obs_mask;
     end
@@ -936,6 +1046,273 @@ module wtn_gl_tb;
     apb_read(ADDR_FAULT, value, error);
     check("FAULT clear", value[1:0] === 2'b00 && fault_det === 1'b0 && fault_inf === 1'b0);
     settle(KNOWN_CYCLES);
+  endtask
+
+  // Memory BIST sessions of a model case (dv/model/gen_mbist_case.py) over the logic case that it
+  // writes beside mbist.txt. Each run is checked against the model: the registers of the memory
+  // test, FAIL_MAP, STATUS, FAULT, the signature of the last slice and the select, read and write
+  // counts of every memory.
+  localparam int unsigned MB_RUNS = 4;
+  localparam int unsigned MB_REGS = 16;
+  logic [31:0] mb_words[MB_RUNS][6];
+  logic [11:0] mb_reg_addr[MB_RUNS][MB_REGS];
+  logic [31:0] mb_reg_value[MB_RUNS][MB_REGS];
+  int unsigned mb_reg_count[MB_RUNS];
+  logic [31:0] mb_initial[MB_RUNS][MEMORIES];
+  int unsigned mb_fault_count[MB_RUNS];
+  logic [31:0] mb_fault[MB_RUNS][8];
+  logic [31:0] mb_counts[MB_RUNS][MEMORIES][3];
+  logic [31:0] mb_refused[MB_RUNS];
+  logic [31:0] mb_status[MB_RUNS];
+  logic [31:0] mb_status_word[MB_RUNS][3];
+  logic [31:0] mb_fail_map[MB_RUNS];
+  logic [31:0] mb_pass[MB_RUNS];
+  logic [31:0] mb_fail[MB_RUNS];
+  logic [31:0] mb_predict[MB_RUNS];
+  logic [31:0] mb_last_slice[MB_RUNS];
+  int unsigned mb_runs;
+
+  task automatic read_mbist_case(input string path, output bit ok);
+    int file;
+    int fields;
+    int expected;
+    int unsigned unparsed;
+    int unsigned run;
+    string line;
+    string key;
+    logic [31:0] f[9];
+    ok = 1'b0;
+    mb_runs = 0;
+    unparsed = 0;
+    for (int r = 0; r < MB_RUNS; r++) begin
+      mb_reg_count[r] = 0;
+      mb_fault_count[r] = 0;
+      mb_refused[r] = 'x;
+      mb_status[r] = 'x;
+      mb_fail_map[r] = 'x;
+      mb_pass[r] = 'x;
+      mb_fail[r] = 'x;
+      mb_predict[r] = 'x;
+      mb_last_slice[r] = 'x;
+      for (int n = 0; n < 3; n++) mb_status_word[r][n] = 'x;
+      for (int m = 0; m < MEMORIES; m++) begin
+        mb_initial[r][m] = 'x;
+        for (int n = 0; n < 3; n++) mb_counts[r][m][n] = 'x;
+      end
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      check({"open ", path}, 1'b0);
+      return;
+    end
+    while ($fgets(line, file) > 0) begin
+      // the bus trace and the progress words are not compared here
+      if ($sscanf(line, "%s", key) == 1 && (key == "sel" || key.substr(0, 8) == "progress_")) continue;
+
+      // one format per key, because $sscanf may not count the fields of a short line
+      for (int n = 0; n < 9; n++) f[n] = 'x;
+      expected = key == "run" ? 8 : key == "fault" ? 10 : key == "mbreg" || key == "initial" || key == "edges"
+          || key == "reads" || key == "writes" ? 4 : 3;
+      if (expected == 3) fields = $sscanf(line, "%s %h %h", key, f[0], f[1]);
+      else if (expected == 4) fields = $sscanf(line, "%s %h %h %h", key, f[0], f[1], f[2]);
+      else if (expected == 8)
+        fields = $sscanf(line, "%s %h %h %h %h %h %h %h", key, f[0], f[1], f[2], f[3], f[4], f[5], f[6]);
+      else
+        fields = $sscanf(line, "%s %h %h %h %h %h %h %h %h %h", key, f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7],
+                         f[8]);
+      run = f[0];
+      if (fields != expected || $isunknown(f[0]) || (key != "runs" && run >= MB_RUNS)) begin
+        unparsed++;
+        if (unparsed <= 4) $display("unparsed line in %s: %s", path, line);
+        continue;
+      end
+      if (key == "run" && fields == 8) begin
+        for (int n = 0; n < 6; n++) mb_words[run][n] = f[n+1];
+      end else if (key == "mbreg" && fields == 4 && mb_reg_count[run] < MB_REGS) begin
+        mb_reg_addr[run][mb_reg_count[run]] = f[1][11:0];
+        mb_reg_value[run][mb_reg_count[run]] = f[2];
+        mb_reg_count[run]++;
+      end else if (key == "initial" && fields == 4 && f[1] < MEMORIES) begin
+        mb_initial[run][f[1]] = f[2];
+      end else if (key == "fault" && fields == 10) begin
+        for (int n = 0; n < 8; n++) mb_fault[run][n] = f[n+1];
+        mb_fault_count[run]++;
+      end else if ((key == "edges" || key == "reads" || key == "writes") && fields == 4 && f[1] < MEMORIES) begin
+        mb_counts[run][f[1]][key == "edges" ? 0 : key == "reads" ? 1 : 2] = f[2];
+      end else if (fields == 3) begin
+        if (key == "runs") mb_runs = f[1];
+        else if (key == "refused") mb_refused[run] = f[1];
+        else if (key == "status") mb_status[run] = f[1];
+        else if (key == "status0") mb_status_word[run][0] = f[1];
+        else if (key == "status1") mb_status_word[run][1] = f[1];
+        else if (key == "status2") mb_status_word[run][2] = f[1];
+        else if (key == "fail_map") mb_fail_map[run] = f[1];
+        else if (key == "pass") mb_pass[run] = f[1];
+        else if (key == "fail") mb_fail[run] = f[1];
+        else if (key == "predict") mb_predict[run] = f[1];
+        else if (key == "last_slice") mb_last_slice[run] = f[1];
+      end else begin
+        unparsed++;
+        if (unparsed <= 4) $display("unparsed line in %s: %s", path, line);
+      end
+    end
+    $fclose(file);
+    check($sformatf("memory BIST case read: %0d runs", mb_runs), unparsed == 0 && mb_runs > 0 && mb_runs <= MB_RUNS);
+    ok = unparsed == 0 && mb_runs > 0 && mb_runs <= MB_RUNS;
+  endtask
+
+  task automatic run_mbist_case(input string dir);
+    bit ok;
+    logic error;
+    logic [31:0] value;
+    logic [31:0] address;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] cmd;
+    logic [31:0] enable;
+    int unsigned start_accepts;
+    string what;
+
+    // the logic case: its registers and OTP image, and the signature of every slice
+    model_lines = 0;
+    model_cmd = 'x;
+    model_predict = 'x;
+    for (int n = 0; n < MAX_SLICES; n++) slice_signature[n] = 'x;
+    case_reg_addr.delete();
+    case_reg_value.delete();
+    $readmemh({dir, "/otp.hex"}, otp_image);
+    read_model({dir, "/expect.txt"});
+    check("logic case of the memory BIST case read", model_lines > 0 && case_reg_addr.size() > 0);
+    read_mbist_case({dir, "/mbist.txt"}, ok);
+    if (!ok) return;
+    for (int n = 0; n < case_reg_addr.size(); n++) begin
+      address = case_reg_addr[n];
+      value = case_reg_value[n];
+      apb_write(address[APB_ADDR_W-1:0], value, error);
+      check($sformatf("case register 0x%03h written", address), !error);
+    end
+
+    for (int run = 0; run < mb_runs; run++) begin
+      cmd = mb_words[run][0];
+      what = $sformatf("memory BIST run %0d", run);
+      enable = 'x;
+      for (int n = 0; n < mb_reg_count[run]; n++) if (mb_reg_addr[run][n] == ADDR_CFG_MBIST) enable = mb_reg_value[run][n];
+      $display("%s: CMD 0x%08h, CFG_SESSION 0x%08h, CFG_SHIFT 0x%08h, CFG_MBIST 0x%08h, %0d fault", what, cmd,
+               mb_words[run][1], mb_words[run][3], enable, mb_fault_count[run]);
+      check({what, ": accepted by the model"}, mb_refused[run] === 0);
+      check({what, ": memory 0 not enabled, its collar is missing here"}, !$isunknown(enable) && enable[0] === 1'b0);
+      check({what, ": faults are single stuck-at cells"}, mb_fault_count[run] == 0 || (mb_fault_count[run] == 1
+            && mb_fault[run][1] == 0 && mb_fault[run][0] > 0 && mb_fault[run][0] < MEMORIES));
+
+      // session registers, memory test registers, memory contents and fault
+      apb_write(ADDR_CFG_SESSION, mb_words[run][1], error);
+      apb_write(ADDR_CFG_CAPTURE, mb_words[run][2], error);
+      apb_write(ADDR_CFG_SHIFT, mb_words[run][3], error);
+      apb_write(ADDR_CFG_TP, mb_words[run][4], error);
+      apb_write(ADDR_CFG_DIAG, mb_words[run][5], error);
+      for (int n = 0; n < mb_reg_count[run]; n++) begin
+        apb_write(mb_reg_addr[run][n], mb_reg_value[run][n], error);
+        check($sformatf("%s: register 0x%03h written", what, mb_reg_addr[run][n]), !error);
+        if (mb_reg_addr[run][n] >= ADDR_MBIST_MEM && mb_reg_addr[run][n] < ADDR_MBIST_MEM + 4 * MEMORIES) begin
+          value = mb_reg_value[run][n];
+          address = (mb_reg_addr[run][n] - ADDR_MBIST_MEM) / 4;
+          if (enable[address])
+            check($sformatf("%s: memory %0d of the case is the bench's", what, address),
+                  value === mem_descriptor(address));
+        end
+      end
+      u_mem1.set_stuck(1'b0, 0, 0, 1'b0);
+      u_mem2.set_stuck(1'b0, 0, 0, 1'b0);
+      u_mem3.set_stuck(1'b0, 0, 0, 1'b0);
+      u_mem1.fill(mb_initial[run][1]);
+      u_mem2.fill(mb_initial[run][2]);
+      u_mem3.fill(mb_initial[run][3]);
+      if (mb_fault_count[run] == 1) begin
+        case (mb_fault[run][0])
+          1: u_mem1.set_stuck(1'b1, mb_fault[run][2], mb_fault[run][3], mb_fault[run][7][0]);
+          2: u_mem2.set_stuck(1'b1, mb_fault[run][2], mb_fault[run][3], mb_fault[run][7][0]);
+          3: u_mem3.set_stuck(1'b1, mb_fault[run][2], mb_fault[run][3], mb_fault[run][7][0]);
+          default: ;
+        endcase
+      end
+
+      apb_write(ADDR_IRQ_STATUS, 32'h7, error);
+      apb_write(ADDR_FAULT, 32'h3, error);
+      apb_write(ADDR_IRQ_EN, 32'h1, error);
+      check({what, ": irq and fault lines low before the session"}, irq === 1'b0 && fault_det === 1'b0
+            && fault_inf === 1'b0);
+      u_mem1.record(1'b1);
+      u_mem2.record(1'b1);
+      u_mem3.record(1'b1);
+      start_accepts = accepted;
+      port_edges = 0;
+      apb_write(ADDR_CMD, cmd, error);
+      check($sformatf("%s: command 0x%08h accepted", what, cmd), !error);
+
+      session_cycles = 0;
+      while (irq !== 1'b1 && session_cycles < mb_predict[run] + SESSION_MARGIN) begin
+        @(negedge clk_sys);
+        #1;
+        session_cycles++;
+      end
+      u_mem1.record(1'b0);
+      u_mem2.record(1'b0);
+      u_mem3.record(1'b0);
+      $display("%s: irq after %0d cycles, model PREDICT %0d", what, session_cycles, mb_predict[run]);
+      check({what, ": session ends with irq"}, irq === 1'b1);
+      check({what, ": Q-channel request accepted"}, accepted > start_accepts);
+
+      apb_read(ADDR_PREDICT, value, error);
+      check($sformatf("%s: PREDICT 0x%08h, model 0x%08h", what, value, mb_predict[run]), value === mb_predict[run]);
+      apb_read(ADDR_CYCLES, value, error);
+      check($sformatf("%s: CYCLES %0d, port count %0d", what, value, port_edges), value === port_edges
+            && value === mb_predict[run]);
+      apb_read(ADDR_MISR_LO, low, error);
+      apb_read(ADDR_MISR_HI, high, error);
+      value = mb_last_slice[run];
+      check($sformatf("%s: MISR 0x%08h%08h, model 0x%016h of slice %0d", what, high, low,
+                      value < MAX_SLICES ? slice_signature[value] : 64'bx, value),
+            value < MAX_SLICES && {high, low} === slice_signature[value]);
+      apb_read(ADDR_STATUS, value, error);
+      $display("%s: STATUS 0x%08h", what, value);
+      check({what, ": STATUS DONE, not BUSY or ABORTED"}, value[ST_DONE] === 1'b1 && value[ST_BUSY] === 1'b0
+            && value[ST_ABORTED] === 1'b0);
+      check($sformatf("%s: STATUS.MBIST_FAIL and MBIST_SEGS 0x%02h, model 0x%02h", what, value[ST_MBIST+:7],
+                      mb_status[run][6:0]), value[ST_MBIST+:7] === mb_status[run][6:0]);
+      check({what, ": STATUS PASS and FAIL as the model"}, value[ST_PASS] === mb_pass[run][0]
+            && value[ST_FAIL] === mb_fail[run][0]);
+      apb_read(ADDR_FAIL_MAP, value, error);
+      check($sformatf("%s: FAIL_MAP 0x%08h, model 0x%08h", what, value, mb_fail_map[run]), value === mb_fail_map[run]);
+      for (int n = 0; n < 3; n++) begin
+        apb_read(ADDR_MBIST_STATUS + 12'(4 * n), value, error);
+        check($sformatf("%s: MBIST_STATUS%0d 0x%08h, model 0x%08h", what, n, value, mb_status_word[run][n]),
+              value === mb_status_word[run][n]);
+      end
+      apb_read(ADDR_ERR, value, error);
+      check({what, ": ERR clear"}, value[3:0] === 4'h0);
+      apb_read(ADDR_FAULT, value, error);
+      check({what, ": FAULT and fault lines as the model"}, value[1:0] === {1'b0, mb_fail[run][0]}
+            && fault_det === mb_fail[run][0] && fault_inf === 1'b0);
+      check($sformatf("%s: memory 1 edges %0d, reads %0d, writes %0d", what, u_mem1.edges,
+                      u_mem1.reads, u_mem1.writes), enable[1] ? u_mem1.edges
+            == mb_counts[run][1][0] && u_mem1.reads == mb_counts[run][1][1] && u_mem1.writes
+            == mb_counts[run][1][2] : u_mem1.edges == 0);
+      check($sformatf("%s: memory 2 edges %0d, reads %0d, writes %0d", what, u_mem2.edges,
+                      u_mem2.reads, u_mem2.writes), enable[2] ? u_mem2.edges
+            == mb_counts[run][2][0] && u_mem2.reads == mb_counts[run][2][1] && u_mem2.writes
+            == mb_counts[run][2][2] : u_mem2.edges == 0);
+      check($sformatf("%s: memory 3 edges %0d, reads %0d, writes %0d", what, u_mem3.edges,
+                      u_mem3.reads, u_mem3.writes), enable[3] ? u_mem3.edges
+            == mb_counts[run][3][0] && u_mem3.reads == mb_counts[run][3][1] && u_mem3.writes
+            == mb_counts[run][3][2] : u_mem3.edges == 0);
+
+      // a detected fault is cleared, so that the lines are low for the next session
+      apb_write(ADDR_FAULT, 32'h3, error);
+      @(posedge clk_sys);
+      #1;
+      check({what, ": fault lines low after FAULT is cleared"}, fault_det === 1'b0 && fault_inf === 1'b0);
+      settle(KNOWN_CYCLES);
+    end
   endtask
 
   // Tester. ate_si changes at the falling edge of clk_tst; ate_so is compared just before the
@@ -1269,6 +1646,48 @@ module wtn_gl_tb;
     check($sformatf("COMP_STATUS 0x%04h through the TAP equals APB", captured[15:0]),
           captured[15:0] === apb_status[15:0] && captured[35:16] === '0);
   endtask
+
+`ifdef WTN_GL_TRACE
+  // Trace of the signature, generator and scan-out registers 1 ns after every clk_sys edge, for a
+  // comparison of the netlist with the RTL built from the same bench. gl_trace.py writes the nets.
+  // With WTN_GL_TRACE_FLOPS every flop of the netlist is written too, between +trace_from and
+  // +trace_to (ns), where the run stops.
+  `include "gl_trace.svh"
+
+  int trace_file;
+  string trace_path;
+  longint unsigned trace_cycle = 0;
+  realtime trace_from = 0;
+  realtime trace_to = 0;
+  string trace_phase = "";
+
+  initial begin
+    if (!$value$plusargs("trace=%s", trace_path)) trace_path = "gl_trace.txt";
+    void'($value$plusargs("trace_from=%f", trace_from));
+    void'($value$plusargs("trace_to=%f", trace_to));
+    trace_file = $fopen(trace_path, "w");
+  end
+
+  always @(clk_sys) begin
+    if (clk_sys) trace_cycle++;
+    #1;
+    if (phase != trace_phase) begin
+      $fdisplay(trace_file, "# %s", phase);
+      trace_phase = phase;
+    end
+    $fdisplay(trace_file, "%0d %0d %.3f dom_clk %h dom_se %h sys_enable %h fall_enable %h misr %h prpg %h scan_in %h so_reg %h so_fall %h",
+              trace_cycle, clk_sys, $realtime, dom_clk, dom_se, trace_sys_enable, trace_fall_enable, trace_misr,
+              trace_prpg, trace_scan_in, trace_so_reg, trace_so_fall);
+`ifdef WTN_GL_TRACE_FLOPS
+    if ($realtime >= trace_from && $realtime <= trace_to)
+      $fdisplay(trace_file, "flops %0d %0d %b", trace_cycle, clk_sys, trace_flops);
+    if ($realtime > trace_to) begin
+      $display("flop trace ends at %0t, no result", $time);
+      $finish;
+    end
+`endif
+  end
+`endif
 
   // cycle watchdog
   initial begin
