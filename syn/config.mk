@@ -42,16 +42,15 @@ export SYNTH_INSBUF = 0
 export CORNERS = slow fast
 
 # floorplan
-# A fixed 1740 x 1799.3 um die with the core 20 um inside it, room for the platform's power ring
+# A fixed 1740 x 1360.82 um die with the core 20 um inside it, room for the platform's power ring
 # (4.5 um offset, two 5 um rings 2 um apart, 16.5 um in all). The three 784.48 x 118.78 um
 # RAM macros sit at the core edges with their pins (all on the lower edge, Metal2) facing the
 # core: two side by side along the top, one mirrored in the lower left corner (syn/macros.tcl).
-# That leaves a 1700 um wide band about 1,470 um high, and the lower right corner, to the
-# standard cells. Memory BIST raised the synthesized cell area from 0.83 to 1.32 mm2, and on
-# the 1100 um die global placement found the cells at 133 % of the free core, so the die grew
-# by 185 rows of 3.78 um, which keeps the upper macros on a row.
-export DIE_AREA = 0 0 1740 1799.3
-export CORE_AREA = 20 20 1720 1779.3
+# With memory BIST the synthesized cells take 1.00 mm2, against 0.83 mm2 for the block that
+# routed on the 1100 um die. The die is 69 rows of 3.78 um taller than that one, which gives the
+# cells about the same share of the free core as before and keeps the upper macros on a row.
+export DIE_AREA = 0 0 1740 1360.82
+export CORE_AREA = 20 20 1720 1340.82
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macros.tcl
 # The halo is also the distance syn/tapcell.tcl cuts the rows back from each macro, so the
 # cells keep clear of the macro pins; 20 um is well above the 14 um under which a row beside a
