@@ -9,7 +9,8 @@ reviewed by reading, against the requirements and release 1.0's specification
 and constraints, before its design work, and added L1 to L5. A review of the
 launch-on-shift, staggered-shift and test-point work as landed, and of a CI run
 of it, added L6 to L10. L11 was raised in the design of the shared generator, L12 and L13 in that of
-memory BIST.
+memory BIST. A review of the memory BIST RTL as landed, of its synthesis and of
+its gate-level run added L14 to L16.
 The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
@@ -547,3 +548,52 @@ each failing case, its severity, the fix and the test or run that covers it.
        one more register. The segment item starts long after the command.
      - make synth (clk_sys setup slack 2.59 ns before placement), make
        test-unit-mbist (slice_segment) and the one-slice top-level tests.
+   * - L14
+     - Synthesis left the clock path of every falling-edge flop and the clock
+       mux's output OR to Yosys and abc. The netlist had clk_sys through a
+       buffer and an inverter to 247 falling-edge flops, and the mux output
+       through a buffer to 224 flops of the generator. In the zero-delay
+       netlist run the enable flop of each falling-phase gate then changed
+       before that gate's latch closed at the same falling edge, so dom_clk[0]
+       and dom_clk[2] pulsed one cycle early in the PHASE 0x5 slice, the first
+       flop to differ was u_misr.so_fall[3], and make gl failed 9 of 217
+       checks with a MISR other than the model's.
+     - high
+     - Every cell on a clock path is a library cell placed by a clock wrapper.
+       The falling-edge flops of each clock take the output of one wtn_clk_inv
+       (sg13g2_inv_1), and the mux merges its gated clocks in a wtn_clk_or.
+       The flow's insbuf pass is off, so nothing is added between a clock
+       cell and the dom_clk ports. syn/check_clocks.py in make synth fails on
+       any cell between a clock port or clock cell and a clock pin.
+     - make synth (syn/check_clocks.py, 0 faults against 491 on the earlier
+       netlist). make gl (every check passes, and the netlist's MISR, PRPG,
+       scan-out and gate enables equal the RTL run at every clk_sys edge).
+   * - L15
+     - The library picks abc's wire-load model by the area of the mapped
+       logic. Memory BIST took that area past 317,520 um2 into the 100k model,
+       which gives every net about three times the wire capacitance of the 50k
+       model, and abc's buffer step split nearly every net of two or more
+       loads. make synth gave 44,719 buffers in 86,617 cells and 1.33 mm2, and
+       global placement found the cells at 133 % of the free core of the
+       1,100 um die.
+     - medium
+     - Synthesis reads a copy of the typical library held at the 50k model,
+       the bin of the block before memory BIST. The engine no longer keeps an
+       expected word and mask per read in flight, and the configuration checks
+       share one multiplier for the word counts and one for the fit and the
+       session length.
+     - make synth (51,832 cells, 13,210 of them buffers, 1.00 mm2). make pnr
+       on the 1,740 x 1,360.82 um die.
+   * - L16
+     - make gl ran no memory test. It checked only that the memory test bus was
+       known and 0 with dom_mb_rdata undriven, so a netlist fault in the XOR of
+       the rising and falling bus registers or in the read sampling would have
+       passed. Its unknown check also passed a concatenation to $isunknown,
+       which Icarus 13 can report as unknown when every bit is known.
+     - medium
+     - make gl runs a RUN_SLICE and a two-slice KEYON with memory BIST on two
+       testbench memories of different PHASE, one of latency 2 with a stuck-at
+       cell, driving dom_mb_rdata, and compares STATUS.MBIST_FAIL, FAIL_MAP,
+       MBIST_STATUS0 to MBIST_STATUS2 and each memory's operation counts with
+       the model. The unknown checks take declared nets only.
+     - make gl (gl_mbist).

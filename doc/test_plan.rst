@@ -211,7 +211,14 @@ gate level        make gl (outside CI)        The synthesized netlist in Icarus 
                                               are compared with the model, to its normal end,
                                               a LOS RUN_SLICE (32 x 12, group 2 masked) and
                                               a RUN_SLICE with PHASE 0x5 (32 x 12) against
-                                              the model. Then wtn_sync_pulse and wtn_ate as netlists from
+                                              the model, a test-point slice, and a RUN_SLICE
+                                              and a two-slice KEYON with memory BIST on two
+                                              testbench memories (groups 2 and 3, PHASE 0x4,
+                                              one of latency 2 with a stuck-at cell):
+                                              STATUS.MBIST_FAIL, FAIL_MAP, MBIST_STATUS0 to
+                                              MBIST_STATUS2 and the operation counts of each
+                                              memory against the model, the bus and
+                                              dom_mb_rdata known from reset. Then wtn_sync_pulse and wtn_ate as netlists from
                                               X with clk_tst running and parked
                                               (dv/unit/sync/pulse_x.sh).
 ================  ==========================  ================================================

@@ -60,16 +60,16 @@ written by hand. The specification is doc/interface.rst.
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
 | Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
 | PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
-| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, synthesis; gate level and layout open (see Known issues) |
+| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, synthesis, gate level; layout open (one antenna violation, see Known issues) |
 
 Every feature of the requirements, release 1.0's and the five of the second
 release, is built and tested at the top level, and the top-level tests meet
-every limit of the specification with memory BIST on. This commit is not
-called a release, because three checks of a release are open: make gl fails
-9 of its 217 checks on this RTL, make pnr has not passed on it, and the last
-clean-clone CI run took 151 CPU-minutes, over the specification's 150 (see
-Known issues). make synth passes. The previous commit, without memory BIST,
-passed make synth, make pnr and make gl.
+every limit of the specification with memory BIST on. make lint, elab, test,
+coverage, formal and mutants pass in CI, and make synth and make gl pass on
+this commit's RTL. This commit is not called the second release, because make
+pnr fails one of its checks: after two attempts the layout routes every net
+with no router DRC violation and meets setup and hold at both corners, but one
+antenna violation is left (see Synthesis and layout and Known issues).
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -119,36 +119,44 @@ with a wall-clock backstop of three hours or more, and a stop by either is a
 failure with its own line. A hang is judged by the benches' cycle watchdogs.
 
 The specification's limit for a CI run is 150 CPU-minutes, so that it ends
-within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. A
-clean-clone .ci/run of the memory BIST RTL and tests with an empty HOME, on the
-8-core machine while a layout and a gate-level run shared it (load about 30),
-took 1,547 s of wall time and 151.1 CPU-minutes (138.0 user, 13.0 system),
-packages installed included, and make ci 1,448 s. It counted 994 passed and 4
-failed: the bounded abort proof could not read the sequencer without the new
-memory BIST interface in its file list, and mutant row 78 was not proved (366 s
-of CPU), each also failing its make step. Both were corrected in the next commit
-(the proof passes in 125 s of CPU, row 78 in 1 s), and the full run was not
-repeated. Its CPU seconds per suite:
+within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. Two
+clean-clone .ci/run runs of this commit's RTL and tests with an empty HOME,
+packages installed included, counted 1,004 passed, 0 failed each. On the idle
+8-core machine the run took 1,182 s of wall time (make ci 1,090 s) and 116.3
+CPU-minutes (104.9 user, 11.4 system). Under taskset on 2 cores, while a layout
+and a gate-level run used the other six, it took 3,699 s (make ci 3,620 s) and
+117.6 CPU-minutes (107.1 user, 10.5 system). Its CPU seconds per suite:
 
-| Suite | CPU s | Suite | CPU s |
-|---|---|---|---|
-| mutants | 4,543 | test-unit-misr | 73 |
-| test-top | 2,733 | test-unit-gold | 65 |
-| formal | 425 | test-unit-occ | 57 |
-| test-model | 286 | test-ate-model | 51 |
-| test-cut | 163 | test-unit-diag | 47 |
-| test-unit-seq | 159 | test-unit-sync | 46 |
-| faultcov | 103 | test-unit-mbist, test-unit-ate | 38, 38 |
-| test-unit-tap | 84 | test-regs | 31 |
-| coverage | 6 | elab, lint, test-mbist-model | 5, 4, 2 |
+| Suite | 8 cores | 2 cores | Suite | 8 cores | 2 cores |
+|---|---|---|---|---|---|
+| mutants | 2,852 | 2,796 | test-unit-gold | 49 | 48 |
+| test-top | 2,632 | 2,745 | test-unit-occ | 43 | 42 |
+| formal | 424 | 451 | test-ate-model | 42 | 40 |
+| test-model | 241 | 260 | test-unit-diag | 35 | 35 |
+| test-cut | 133 | 135 | test-unit-sync | 34 | 33 |
+| test-unit-seq | 89 | 88 | test-unit-ate | 29 | 28 |
+| faultcov | 82 | 86 | test-unit-mbist | 28 | 27 |
+| test-unit-tap | 67 | 66 | test-regs | 23 | 23 |
+| test-unit-misr | 58 | 56 | coverage, elab, lint, test-mbist-model | 6, 4, 3, 2 | 7, 4, 3, 2 |
 
-Of the mutant run's 4,543 s, 581 s were the original builds. The 26 memory BIST
-rows (203 to 228) and row 229 took 573 s in a separate run with a warm cache.
-test-top ran 193 tests, 35 of them memory BIST tests.
+The mutant run took 2,842 s of CPU for its 209 rows on 8 cores, 510 s of it in
+the original builds, against 4,543 s for 206 rows in the memory BIST landing's
+run. Two build settings made the difference. The mutant builds of the
+top-level bench compile each generated C++ file on its own (OUTPUT_GROUPS=0 in
+scripts/mutants.py), so a mutant misses ccache only on the files that its
+module changed, where Verilator's joined files made nearly every top-level
+row compile 64 MB of C++ again (about 115 s of CPU a row before, about 29 s
+after). The seq bench keeps its loops of more than 8 passes as loops
+(--unroll-count 8), which took its Verilator run from 9.4 to 2.4 s and its C++
+from 8.3 to 4.7 MB, in the suite and in each of its 44 mutant rows. test-top
+ran 197 tests, 39 of them memory BIST tests, and its four new tests add about
+20 s of CPU.
 
-The previous commit's clean-clone runs, without memory BIST, on an idle machine:
-8 cores 891 passed, 0 failed, 1,099 s and 113.9 CPU-minutes; 2 cores 891
-passed, 0 failed, 3,364 s and 109.6 CPU-minutes.
+The memory BIST landing's clean-clone run, on the 8-core machine while a
+layout and a gate-level run shared it, took 151.1 CPU-minutes with 994 passed
+and 4 failed. The shared-PRPG commit's runs, on an idle machine: 8 cores 891
+passed, 0 failed, 1,099 s and 113.9 CPU-minutes; 2 cores 891 passed, 0 failed,
+3,364 s and 109.6 CPU-minutes.
 
 Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
 0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
@@ -196,13 +204,17 @@ Every figure below was measured by the make target named with it.
 | Memory BIST fault kinds (stuck-at, transition, coupling within and across segments, address-decoder on every address bit, latency-2 read path) found at the model's first failure, by KEYON and one-slice sessions as specified; cross-segment coupling found by KEYON only | every case passes | as specified | make test-top (mbist_faults_*, mbist_address_*) |
 | Memory BIST configuration checks: NSEG 33 refused and 32 accepted, KEYON one shift edge short refused and the exact fit accepted, one-slice fit likewise, every other rule and its neighbour | 68 of 68 configurations as specified | as specified | make test-top (mbist_checks) |
 | Command answer with memory BIST on and off, accepted or refused | 6 wait states in every case | 16 cycles | make test-top (mbist_answer) |
+| MBIST_STATUS2 read back to back while two RUN_SLICE sessions (PHASE 0x0 and 0x5) and a 2-slice KEYON (PHASE 0xA) run, against the model's position at the edge of each read | about 4,300 reads, every one equal | as specified | make test-top (mbist_progress) |
+| Memory BIST configuration writes while a failing KEYON's diagnosis is pending, and APB and network writes swept across the other port's command answer: refused as specified, registers unchanged, later sessions as the model | every write as specified | as specified | make test-top (mbist_refusals) |
+| A failing KEYON and two RUN_SLICE sessions with memory BIST configured, started and read through the register network: MISR, STATUS, FAIL_MAP, FAULT, MBIST_STATUS0 to 2, CYCLES and PREDICT | equal to the model's | as specified | make test-top (mbist_net_run) |
+| System reset of 5 and of 1 cycle during a memory operation of a rising- and a falling-phase memory: bus at 0 from e1 + 2, a CFG_MBIST write set up in the first cycle after the reset, then a RUN_SLICE | bus 0, the write completes at r + 2, the session equals the model's | as specified | make test-top (mbist_reset_op) |
 | Memory BIST: no operation outside the shift pulses of the memory's group, at most one select, the bus 0 without a select, with the sequencer's strobes free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_mbist) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.4% (523 of 566) | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.8% (806 of 816) | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.4% (520 of 563) | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.8% (812 of 822) | at least 90% | make coverage |
 | Cover statements of the test plan hit | 65 of 65 | every one | make coverage |
-| Formal proofs and covers | 18 proved (17 unbounded, 1 bounded), 4 covers reached; in the last clean-clone CI run 21 of 22 tasks passed in 425 s of CPU, the bounded abort proof failing to elaborate, which the next commit corrects (it then passed its proof and cover in 125 s of CPU) | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 194 killed, 9 proved equivalent, 2 waived and row 78 not proved, of 206, in the last clean-clone CI run; row 78 proved equivalent by the next commit's equiv-top:wtn_top (1 s) | every row killed or proved equivalent, at most two waived | make mutants |
+| Formal proofs and covers | 18 proved (17 unbounded, 1 bounded), 4 covers reached; 22 of 22 tasks passed in the clean-clone CI runs | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 197 killed, 10 proved equivalent (5 by abc pdr, 5 by the equiv passes of Yosys), 2 waived, of 209, in the clean-clone CI runs | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -243,7 +255,7 @@ dv/run_top.sh now has.
 
 `make synth` and `make pnr` run the stock OpenROAD flow on IHP SG13G2 in
 build/syn from syn/config.mk and syn/constraint.sdc, with the whole block at
-full size. The die is 1,740 x 1,799.3 um. The three RM_IHPSG13_1P_256x64 macros
+full size. The die is 1,740 x 1,360.82 um. The three RM_IHPSG13_1P_256x64 macros
 of the capture buffer are placed at the core edges by syn/macros.tcl, and
 syn/pdn.tcl joins their VDD!, VDDARRAY! and VSS! pins to the core grid by
 Metal5 stripes. Placement runs at a density of 0.45 and leaves a site free on
@@ -264,26 +276,75 @@ fails on a missing or unparsed report, an unrouted net, a router DRC or antenna
 violation, or negative setup, hold, recovery or removal slack at either corner.
 None of these targets is part of CI.
 
-| Figure (make synth) | Shared-PRPG RTL, before | This commit's RTL, memory BIST |
+| Figure (make synth) | Shared-PRPG RTL | Memory BIST RTL as first landed | This commit's RTL |
+|---|---|---|---|
+| Cells after synthesis, RAM macros included | 37,693 | 86,617 | 51,832 |
+| Buffers, share of the cells | 9,561 (25.4 %) | 44,719 (51.6 %) | 13,210 (25.5 %) |
+| Flops | 4,961 | 6,479 | 6,137 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 | 1,003,012 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns | 3.44 / 14.79 / 29.86 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns | 8.76 / 5.18 / 20.72 ns |
+
+The buffers of the memory BIST RTL came from the wire-load model, not from its
+logic. The kit's Liberty file picks abc's wire-load model by the area of the
+mapped logic, without flops and macros. Memory BIST took that area from
+224,655 um2 to 343,501 um2, past the 317,520 um2 bound of the 50k model, and
+the 100k model puts about three times the wire capacitance on every net, so
+abc's `buffer -c` step split nearly every net of two or more loads (the reset
+net got 1,067 buffers for 2,135 loads). abc's delay target played no part: the
+flow's abc script does not use it, and after buffering abc's longest path was
+8.1 ns against the 15.6 ns period. abc run by hand on the shared-PRPG RTL's
+logic with the library held at the 100k model gave 29,829 buffers in 53,000
+cells in place of 9,513 in 32,664. Synthesis now reads a copy of the typical library
+held at the 50k model (syn/config.mk writes it into the build folder), the bin
+of the block before memory BIST. The layout stages read the kit's own slow and
+fast files. On the memory BIST RTL as first landed that setting alone gave
+56,468 cells, 14,584 of them buffers, 1,059,081 um2, and setup slack before
+placement of 3.18 / 14.80 / 29.56 ns on clk_sys / clk_tst / tck and 8.62 /
+5.18 / 20.90 ns on the mux clocks, against the first landing's column above.
+The rest of the reduction is logic. Reads in flight in wtn_mbist keep only
+their position, and the compare forms the expected word and mask from it and
+the configuration, which cannot change while a session runs. wtn_seq_predict
+checks a memory BIST configuration with one multiplier for the word counts in
+place of four, and the fit check and the session length share one more. The
+command answer keeps its 6 wait states. Even the 50k model gives about three
+times the platform's signal wire capacitance, and abc without wire loads adds
+only 2,747 buffers, so the choice of bin is a modelling choice that the layout
+then corrects with its own repairs.
+
+Every cell on a clock path is a library cell that an RTL wrapper places by
+name under WTN_IHP_MACROS, which syn/wtn_ihp_macros.mk defines for the flow:
+wtn_clk_gate (sg13g2_slgcp_1), wtn_clk_gate_fall (sg13g2_inv_1 and
+sg13g2_slgcp_1), wtn_clk_or (sg13g2_or2_1) and wtn_clk_inv (sg13g2_inv_1).
+Falling-edge flops are written as rising-edge flops on an inverted clock.
+clk_sys_n comes from one wtn_clk_inv in wtn_top, and wtn_clk_mux and wtn_tap
+have one each for clk_tst and tck. The clock mux merges its two gated clocks in
+a wtn_clk_or. Yosys reads the library cells as black boxes and abc maps only
+the logic between flops, so a net that reaches only clock pins and these cells
+never enters abc, which neither maps nor buffers it. The flow's insbuf pass is
+off (SYNTH_INSBUF = 0), because it put a buffer between each group's merge
+cell and its dom_clk port, and the netlist joins them by an assign instead.
+Before, each falling-edge flop reached the kit, which has none, as a rising
+one behind an inverter that Yosys added, and abc mapped that inverter and the
+mux's OR and buffered around them. make synth runs syn/check_clocks.py
+on the netlist before its timing report. Every clock pin (flop CLK,
+sg13g2_slgcp_1 CLK, the RAM macros' A_CLK) and every dom_clk bit must be driven
+straight by clk_sys, clk_tst, tck or the output of a wrapped clock cell, the
+other inputs of a wrapped cell follow the same rule except its GATE and SCE
+pins, and a clock net may reach nothing else. An unknown cell type, an
+unparsed statement, a missing netlist or a netlist without flops also fails it.
+
+| Figure (syn/check_clocks.py) | Memory BIST RTL as first landed | This commit's RTL |
 |---|---|---|
-| Cells after synthesis, RAM macros included | 37,693 | 86,617 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns |
-| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns |
+| Clock nets | 21 | 25 |
+| Clock pins driven straight by a clock port or clock cell | 6,014 | 6,150 |
+| Faults | 491 | 0 |
 
-Memory BIST added 503,000 um2, of which about 308,000 um2 are buffers: 44,719
-buffers against 9,561 before (see Known issues). The flops rose from 4,961 to
-6,479. The shared-PRPG column is from the previous commit's make synth. Sharing
-the PRPG had removed 1,005 cells and 9,932 um2 against the test-point RTL.
-
-The smallest clk_sys setup slack before placement is now on the path from
-penable to pslverr through the register decoder, which the memory BIST
-registers lengthened. Before it was on the half-period path from the sequencer
-into the falling-edge enable flops of wtn_occ. Release 1.0's synthesis gave 24,483 cells. The difference is the logic that its
-netlist lacked: the hierarchical read of the layout flow tied the register
-file's JTAG reset, ATE request and COMP_CFG outputs to unknown values (design
-review R30), so synthesis removed the ATE session and the paths that depend on
-COMP_CFG. make elab now reads the design that way too and fails on such a net.
+The 491 faults were the 247 falling-edge clk_sys flops behind an inverter that
+abc mapped, 232 mux-clock pins behind abc's OR and buffers, three falling-edge
+flops of tck and clk_tst behind abc inverters, four dom_clk buffers from
+insbuf and five clock nets that entered abc cells. This commit's 6,150 clock
+pins are 6,137 flops, 10 clock gates and 3 A_CLK pins.
 
 make gl runs the synthesized netlist in Icarus, started from X, with the
 kit's functional RAM model, and checks every control output for unknown values
@@ -295,63 +356,80 @@ through COMP_CFG, whose 5,880 ate_so care bits equal the model's compacted
 values, a launch-on-shift RUN_SLICE of 32 patterns at chain length 12 with
 group 2 masked, a RUN_SLICE of 32 patterns at chain length 12 with PHASE
 0x5, and a test-point slice whose masked observation points carry X, each
-against the model. It then runs wtn_sync_pulse and wtn_ate alone as netlists
-from X with clk_tst running and parked, and checks that the memory test bus is
-known and 0 throughout. On the previous commit's RTL it gave 215 passed, 0 failed
-and 8 passed, 0 failed. On this commit's RTL it gave 208 passed, 9 failed and 8
-passed, 0 failed (see Known issues).
+against the model. It then runs a RUN_SLICE and a two-slice KEYON with memory
+BIST on two testbench memories (dv/gl/wtn_gl_mem.sv) at chain length 13 and
+PHASE 0x4: memory 2 of 48 x 16 bits, latency 2, in falling-phase group 2 with
+a stuck-at cell, and memory 3 of 100 x 9 bits in rising-phase group 3, under
+MATS+. STATUS.MBIST_FAIL and MBIST_SEGS, FAIL_MAP, MBIST_STATUS0 to
+MBIST_STATUS2, FAULT, PREDICT, CYCLES, the MISR and each memory's select, read
+and write counts are compared with the model, and dom_mb_rdata, driven by the
+memories, and every line of the bus are checked for unknown values from the end
+of reset. Last it runs wtn_sync_pulse and wtn_ate alone as netlists from X with
+clk_tst running and parked. dom_so and dom_mb_rdata, the boundaries that the
+design does not own, reach the netlist 50 ps after the clock edge that drives
+them, as the silicon's clock-to-output delay. On the netlist of this commit's
+RTL, from the synthesis of the layout run below, dv/gl/run_gl.sh gave 305
+passed, 0 failed and dv/unit/sync/pulse_x.sh 8 passed, 0 failed, in 34
+CPU-minutes together. The same bench built in Verilator on the RTL
+(dv/gl/run_gl.sh --rtl) gives 304 passed, 0 failed, one check fewer because a
+two-valued run cannot start unknown, and a trace of the MISR, the PRPG state,
+the scan-in and scan-out registers, the falling-edge samples and the group
+enables and dom_clk after every clk_sys edge (TRACE=1, dv/gl/gl_compare.py)
+is equal in the two runs.
 
-make pnr passed on the previous commit's RTL, with the shared PRPG, at the second
+The memory BIST RTL as first landed gave 208 passed and 9 failed. Traces of
+that netlist against the RTL found one cause for the nine. The enable flop of
+each falling-phase group gate, u_occ.fall_enable[g], was clocked through the
+buffer and inverter that abc had put on clk_sys, one cell fewer than the gate's
+latch, which was clocked through the mux gate, abc's OR, a buffer and the
+gate's own inverter. In zero delay the enable therefore changed before the
+latch closed at the same falling edge, and the falling-phase pulse came one
+cycle early: in the PHASE 0x5 slice dom_clk[0] and dom_clk[2] pulsed early at
+the falling edge of cycle 6663, the first flop to differ from the RTL was
+u_misr.so_fall[3] at cycle 6689, so_reg at 6690 and the MISR at 6691, which
+failed MISR, STATUS, FAIL_MAP and FAULT. The test-point slice, which leaves
+CFG_SHIFT as the slice before it set it (PHASE 0x5), failed the same four
+checks the same way (dom_clk early at cycle 7548, so_fall[80] at 7579). The
+ninth, the memory test bus unknown in 16,965 samples, was a fault of Icarus 13,
+whose $isunknown of a concatenation can return 1 when every bit is known, so a
+run with dom_mb_rdata at 0 had failed the same way. The bench now passes only
+declared nets to $isunknown, and the bus and dom_mb_rdata of both netlists are
+then known throughout. The memory BIST sessions added since failed on the old
+netlist too, by the same early pulse on memory 2's group.
+
+make pnr on this commit's RTL and syn/config.mk, on the 1,740 x 1,360.82 um
+die, routed every net with no router DRC violation and met setup, hold,
+recovery and removal at both corners, but syn/check_pnr.py failed it on one
+antenna violation: net ctrl_if.mbist_status2[24] at pin B2 of an
+sg13g2_a22oi_1 in the register read logic, with a cumulative Metal2
+area ratio of 228 against the rule's 200. The flow's five rounds of diode
+repair after detailed routing did not clear it. A second attempt started again
+from the clock tree with the antenna repair after global routing at a 50 % in
+place of a 30 % ratio margin (syn/post_grt.tcl), and ended with the same single violation on the same net and the same slack
+figures. The
+committed syn/post_grt.tcl keeps the 30 % of the first attempt. The miss
+stands as a known issue. The design area of the first attempt is 1,175,394 um2
+(53 % of the core), and it took 78 minutes on 4 cores beside other runs.
+
+| Figure (make pnr, this commit's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+|---|---|---|---|---|---|---|
+| Setup slack, ns | 2.82 / 4.85 | 14.97 / 15.36 | 29.66 / 30.59 | 3.13 / 8.05 | 0.73 / 3.69 | 16.87 / 19.85 |
+| Hold slack, ns | 0.16 / 0.05 | 0.49 / 0.21 | 0.47 / 0.20 | 1.62 / 0.16 | 5.45 / 0.74 | 1.62 / 0.66 |
+
+Recovery and removal slack are 5.69 and 0.79 ns at the slow corner, 6.02 and
+0.39 ns at the fast one. The die is 69 rows of 3.78 um taller than the 1,100 um
+die on which the block without memory BIST routed, which gives the cells about
+the share of the free core that they had there. The 1,100 um die itself was
+not tried with this RTL. The memory BIST RTL as first landed, with 86,617
+cells, had stopped in global placement on the 1,100 um die and missed setup by
+1.59 ns on prdata[3] after global routing on a 1,799.3 um die.
+
+make pnr passed on the shared-PRPG RTL, without memory BIST, at the second
 attempt: every net routed, no router DRC or antenna violation, and setup, hold,
-recovery and removal met at both corners. The first attempt missed hold at the
-fast corner on clk_mux_sys by 0.06 ns, from the system reset synchronizer into
-a state flop of the generator, which now runs on the mux output about 1.4 ns of
-clock tree after the clk_sys flops that drive it. The second raised the hold
-margin that syn/pre_cts.tcl adds on clk_mux_sys for the repairs from 0.3 to
-0.45 ns and left clk_mux_tst at 0.3 ns. The dom_si paths of the earlier misses
-are gone with the dom_si multiplexer. The layout's design area is 968,203 um2
-(54 % of the core), on the 1,100 um high die.
-
-| Figure (make pnr, shared-PRPG RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
-|---|---|---|---|---|---|---|
-| Setup slack, ns | 2.67 / 5.03 | 14.97 / 15.36 | 29.92 / 30.71 | 3.92 / 8.95 | 1.87 / 3.79 | 17.90 / 20.28 |
-| Hold slack, ns | 0.40 / 0.17 | 0.41 / 0.15 | 0.46 / 0.15 | 1.74 / 0.12 | 8.41 / 6.91 | 1.43 / 0.44 |
-
-Recovery and removal slack are 5.86 and 0.43 ns at the slow corner, 6.10 and
-0.28 ns at the fast one. The first attempt had setup 3.95 and 2.47 ns at the slow
-corner on clk_mux_sys and clk_mux_sys_fall and hold -0.06 ns at the fast corner
-on clk_mux_sys.
-
-make pnr ran once on the test-point RTL, on a copy whose wtn_occ still gated
-capture_pulse with two terms that this commit takes out as redundant (functional
-mode and the clk_sys side of the mux). Every net was routed, with no router DRC
-or antenna violation, and setup, recovery and removal were met at both corners,
-but hold was missed by 0.07 ns at the fast corner on clk_mux_sys: dom_si[121],
-driven from the ATE scan-select flop through the scan-in multiplexer, against
-the dom_clk[3] port. syn/check_pnr.py therefore failed it. The figures of that layout, the better
-of the two:
-
-| Figure (make pnr, test-point RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
-|---|---|---|---|---|---|---|
-| Setup slack, ns | 1.76 / 4.82 | 14.96 / 15.35 | 29.92 / 30.71 | 6.24 / 9.18 | 0.49 / 3.81 | 17.20 / 19.98 |
-| Hold slack, ns | 0.42 / 0.18 | 0.46 / 0.15 | 0.48 / 0.15 | 1.24 / -0.07 | 8.81 / 7.13 | 1.58 / 0.40 |
-
-Recovery and removal slack are 5.31 and 0.87 ns at the slow corner, 5.86 and
-0.36 ns at the fast one. The second attempt, on the shared-PRPG RTL, raised the
-hold margin that syn/pre_cts.tcl adds on the dom_clk clocks from 0.3 to 0.4 ns.
-It routed with no DRC or antenna violation and met setup (clk_mux_sys_fall
-0.40 ns and clk_sys 3.17 ns at the slow corner), but missed hold at the fast
-corner on clk_mux_sys by 0.26 ns, worse than the first, so the change was not
-kept. The miss stands as a known issue. The first layout has a design area of 968,829 um2 (54 % of
-the core). The last layout that passed every check was that of the
-staggered-shift RTL, without test points (setup 0.40 ns at clk_mux_sys_fall,
-hold 0.14 ns at clk_mux_sys, both the smallest margins, 928,117 um2). Its first
-attempt had missed setup by 0.09 ns on the half-period dom_si path and hold by
-0.27 ns on dom_si at the fast corner, and the SDC then gave the domain 30 % of
-the half period on falling-phase dom_si. Release 1.0's layout had a 900 um high
-die, on which the launch-on-shift RTL stopped in global routing with overflow,
-so the die became 1,100 um high, and memory BIST no longer fitted on that (see
-Known issues).
+recovery and removal met at both corners, with the smallest margins 1.87 ns of
+setup on clk_mux_sys_fall and 0.12 ns of hold on clk_mux_sys, on the 1,100 um
+die. Release 1.0's layout had a 900 um high die, on which the launch-on-shift
+RTL stopped in global routing with overflow, so the die became 1,100 um high.
 
 The flow repairs hold after clock tree synthesis and after global routing on
 estimated wiring, which gave the clock buffers two to three times the delay
@@ -368,14 +446,15 @@ the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make ci: the last clean-clone run took 151.1 CPU-minutes, over the specification's limit of 150, on a machine loaded by a layout and a gate-level run. Its two failures, since corrected, cost about 6 CPU-minutes between them (row 78's failed proof 366 s, the abort proof's error none), and the corrected abort proof adds about 2, so the committed state is expected near 147. No run of the committed state was made, and no suite was made cheaper for memory BIST. The mutant run (4,543 s, up from 3,013) is the place to cut.
-- make gl on the memory BIST RTL: 208 passed, 9 failed, and the wtn_sync_pulse and wtn_ate netlists 8 passed, 0 failed. The RUN_SLICE with PHASE 0x5 and the test-point slice end with a MISR other than the model's (0x2fc9c371fab0c19c against 0xba3ea405e524de0e, and 0xc1fb3fd20d481c0c against 0xfae4821d6c909ada), and so with STATUS, FAIL_MAP and FAULT other than the model's. The RTL passes the same sessions in every top-level test, and the RUN_SLICE, ATE and LOS sessions pass at gate level. The memory test bus is unknown in 16,965 samples from the power-up reset on, with dom_mb_rdata driven unknown. A second run with dom_mb_rdata at 0 gave the same 9 failures, so the unknown read data is not their cause. The causes were not found. The synthesized netlist has some 35,000 more buffers than before (see above), which a zero-delay netlist simulation could turn into clock races, but that was not checked. make gl passed (215 and 8) on the previous commit's RTL.
-- make pnr on the memory BIST RTL has not passed. The first attempt, on the 1,100 um die, stopped in global placement with the cells at 133 % of the free core. The second, on the 1,740 x 1,799.3 um die, ended its timing repair after global routing with setup missed by 1.59 ns at the slow corner on prdata[3] (15 endpoints, -14.1 ns in all), APB paths that the taller die stretches, and was still in detailed routing when this commit was made. The previous commit's layout passed every check.
-- Memory BIST, synthesis: make synth gives 44,719 buffers (35,644 of them sg13g2_buf_1) where the shared-PRPG RTL gave 9,561, about 300,000 um2 of the 503,000 um2 that memory BIST added. The flops rose from 4,961 to 6,479. The cause of the buffering was not found. The die grew from 1,100 to 1,799.3 um high, because on the old die global placement found the cells at 133 % of the free core.
-- Memory BIST, gate level: make gl runs no memory test. It checks only that the bus is known and 0 throughout its runs, with dom_mb_rdata unknown. The memory test on the netlist rests on the equivalence of synthesis.
+- make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, and make pnr meets hold at both corners. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
+- make pnr on this commit's RTL fails syn/check_pnr.py on one antenna violation, after two attempts: net ctrl_if.mbist_status2[24] at pin B2 of an sg13g2_a22oi_1 of the register read logic, cumulative Metal2 area ratio 228 against 200. Every net is routed, there is no router DRC violation, and setup, hold, recovery and removal are met at both corners (smallest setup 0.73 ns on clk_mux_sys_fall at the slow corner, smallest hold 0.05 ns on clk_sys at the fast corner). The flow's diode repair after detailed routing did not clear it in five rounds, nor did a 50 % ratio margin in the repair after global routing. The die is 1,740 x 1,360.82 um, not the 1,100 um of the block without memory BIST, which was not tried with this RTL.
+- Synthesis: abc reads a copy of the typical library held at the 50k wire-load model, the bin of the block before memory BIST, where the kit's file would pick the 100k model for this logic area. That is a modelling choice: even 50k gives about three times the platform's signal wire capacitance, and the layout stages time and repair against extracted wiring on the kit's own slow and fast files.
 - Memory BIST, testbench: the coefficient memory's collar and fault hooks are compiled for simulation only (WTN_TB_MEM), so the core under test that kyupy simulates, make test-cut and make faultcov are unchanged and do not see the collar. Faults whose first failure depends on the memory's contents are injected only into testbench memories filled with a known word.
-- Memory BIST, checks: MBIST_STATUS2 is compared with the model after each session, not while one runs. The limit of 8 edges from a failing compare is checked on fault_det at the port. STATUS.MBIST_FAIL, FAIL_MAP and MBIST_STATUS0 and MBIST_STATUS1 are read after the session. The read-stage hold fault is not found by the one-slice sessions that carry it, as the model says, so its one-slice detection is not exercised. The KEYON address-line runs on the 4,096-word memory use CFG_MBIST.STOP_ON_FAIL to keep their CPU time low.
-- Memory BIST, checks: mbist_checks and the MBIST_SEGS part of mbist_regs take their verdicts from the testbench's own implementation of the rules. All 68 configurations were checked against the model's refusal once outside CI with no disagreement, and in CI the model's verdict is checked on one refused variant per random seed and by the seq bench's 480 configurations. The watchdog end holds the session by a force on the sequencer's shift counter, as the watchdog test does, and is compared with the model in full only when the hold comes after the last item. Writes refused while DIAG_PENDING is set, configuration writes while a command waits, and commands over the network with memory BIST on are not tested.
+- Memory BIST, checks: the limit of 8 edges from a failing compare is checked on fault_det at the port. The read-stage hold fault is not found by the one-slice sessions that carry it, as the model says, so its one-slice detection is not exercised. The KEYON address-line runs on the 4,096-word memory use CFG_MBIST.STOP_ON_FAIL to keep their CPU time low.
+- Memory BIST, MBIST_STATUS2 during a session (mbist_progress): the position word is compared with the model at the edge of every read, but the specification gives COMPLETE no latency, and the design sets it up to 3 edges after the last tail edge when the last memory is falling-phase. The test therefore accepts COMPLETE from the end of the last item up to the deadline of its last compare (the e + 8 limit of the failure rule). The specification should fix that latency.
+- Memory BIST, refusals (mbist_refusals): writes are refused while STATUS.DIAG_PENDING is set, but in every case checked STATUS.BUSY was set too, so a refusal caused by DIAG_PENDING alone is not separated. That a network write arriving during an APB command's wait is applied after the answer rests on the sweep of arrival offsets, because it cannot be seen at the ports. The bus-0 check of mbist_reset_op was not shown to fail, because no fault was planted in it.
+- Memory BIST, testbench: dv/model/gen_mbist_case.py takes a RUN_SLICE's logic signature from the KEYON case it names. Below chain length 150 a slice's signature depends on the state the slice before it left, so a RUN_SLICE of slice 1 or later over a short-chain KEYON case gets the KEYON signature where the design, and gen_case.py's own RUN_SLICE, give another (chain 13, seed 23, slice 1: 0x00afdba8dea35d08 against 0x4532321c9d4bf00d). The memory BIST cases therefore use chain length 150 or slice 0.
+- Memory BIST, checks: mbist_checks and the MBIST_SEGS part of mbist_regs take their verdicts from the testbench's own implementation of the rules. All 68 configurations were checked against the model's refusal once outside CI with no disagreement, and in CI the model's verdict is checked on one refused variant per random seed and by the seq bench's 480 configurations. The watchdog end holds the session by a force on the sequencer's shift counter, as the watchdog test does, and is compared with the model in full only when the hold comes after the last item. Writes refused while DIAG_PENDING is set, configuration writes while a command waits and sessions over the network with memory BIST on are tested by mbist_refusals and mbist_net_run (see the refusals line above).
 - Memory BIST, testbench: the case generator cannot write the bus trace of an item without operations (the address-line test of a one-word memory), so the random family leaves the bus trace out of those one-slice sessions.
 - Memory BIST, formal: wtn_fv_mbist holds under its assumptions on the sequencer and clock controller strobes (shift_early one cycle ahead of shift, one exit per session, two edges or, when late, one edge before x0, the configuration held in a session, no capture pulse at a shift edge or before a falling-phase shift). wtn_mbist_chk reads the pulses from wtn_occ's gate enables. Its shift-pulse assertions run in top-level tests with memory BIST on.
 - Memory BIST, constraints: the SDC gives paths between a falling-phase launch or sample and a rising capture pulse of one group two and a half periods, resting on the clock controller's spacing of the two kinds of pulse. That spacing is checked by the occ tests and the monitor, not by a timing run of those paths in simulation. The rising-phase read data is also timed into the falling-edge sampler, which is never used for it.
@@ -384,7 +463,7 @@ that fail on purpose and do not fail CI.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
 - Shared PRPG: ATE channel data encoded for release 1.0's decompressor loads other values on this RTL and must be encoded again. The pattern format, COMP_CFG and the tester cycle numbering are unchanged. The encoding figure is 100.0% at WARMUP = 7 as at 8 on this cube set, so it does not separate the two; the rank check of make test-ate-model does.
 - Shared PRPG mutants: the changed lines of wtn_top, wtn_occ and wtn_ate carry no operator of the fixed list and have no row. Rows 200 to 202 (entries of the phase-shifter table) are caught because the misr bench reads the table from the constant tables document.
-- The layout's final report lists 286 driver pins above the platform's maximum fanout of 8, most of them clock-tree leaf buffers (worst 24). syn/check_pnr.py does not check fanout, and setup, hold and the other checks are met with them.
+- The final report of this commit's first layout attempt lists 392 driver pins above the platform's maximum fanout of 8: 383 clock-tree leaf buffers (up to 24 loads) and 9 logic cells (up to 44). syn/check_pnr.py does not check fanout, and setup, hold and the other timing checks are met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
 - After a source reset of wtn_sync_pulse a second event must wait for the fourth destination edge after the first source edge out of the reset, or the two toggles cancel. The ATE never sends two events in that time. This is reasoned, not tested.
