@@ -454,6 +454,7 @@ that fail on purpose and do not fail CI.
 - Memory BIST, MBIST_STATUS2 during a session (mbist_progress): the position word is compared with the model at the edge of every read, but the specification gives COMPLETE no latency, and the design sets it up to 3 edges after the last tail edge when the last memory is falling-phase. The test therefore accepts COMPLETE from the end of the last item up to the deadline of its last compare (the e + 8 limit of the failure rule). The specification should fix that latency.
 - Memory BIST, refusals (mbist_refusals): writes are refused while STATUS.DIAG_PENDING is set, but in every case checked STATUS.BUSY was set too, so a refusal caused by DIAG_PENDING alone is not separated. That a network write arriving during an APB command's wait is applied after the answer rests on the sweep of arrival offsets, because it cannot be seen at the ports. The bus-0 check of mbist_reset_op was not shown to fail, because no fault was planted in it.
 - Memory BIST, testbench: dv/model/gen_mbist_case.py takes a RUN_SLICE's logic signature from the KEYON case it names. Below chain length 150 a slice's signature depends on the state the slice before it left, so a RUN_SLICE of slice 1 or later over a short-chain KEYON case gets the KEYON signature where the design, and gen_case.py's own RUN_SLICE, give another (chain 13, seed 23, slice 1: 0x00afdba8dea35d08 against 0x4532321c9d4bf00d). The memory BIST cases therefore use chain length 150 or slice 0.
+- Memory BIST, size: wtn_seq_predict takes N x (P+1) x C for the memory BIST fit at stage 3 and N x the slice length for PREDICT at stage 4 from one multiplier, selected by the stage valid bits. That rests on commands reaching the checks at least two cycles apart, which the 6-wait-state answer and the rule that a waiting command of the other port is presented only after the answer give. This is reasoned and tested by the seq bench and the top-level tests, and no assertion states it.
 - Memory BIST, checks: mbist_checks and the MBIST_SEGS part of mbist_regs take their verdicts from the testbench's own implementation of the rules. All 68 configurations were checked against the model's refusal once outside CI with no disagreement, and in CI the model's verdict is checked on one refused variant per random seed and by the seq bench's 480 configurations. The watchdog end holds the session by a force on the sequencer's shift counter, as the watchdog test does, and is compared with the model in full only when the hold comes after the last item. Writes refused while DIAG_PENDING is set, configuration writes while a command waits and sessions over the network with memory BIST on are tested by mbist_refusals and mbist_net_run (see the refusals line above).
 - Memory BIST, testbench: the case generator cannot write the bus trace of an item without operations (the address-line test of a one-word memory), so the random family leaves the bus trace out of those one-slice sessions.
 - Memory BIST, formal: wtn_fv_mbist holds under its assumptions on the sequencer and clock controller strobes (shift_early one cycle ahead of shift, one exit per session, two edges or, when late, one edge before x0, the configuration held in a session, no capture pulse at a shift edge or before a falling-phase shift). wtn_mbist_chk reads the pulses from wtn_occ's gate enables. Its shift-pulse assertions run in top-level tests with memory BIST on.
