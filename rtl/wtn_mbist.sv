@@ -200,11 +200,6 @@ module wtn_mbist
     end
   endfunction
 
-  // checkerboard background of a word, by address parity
-  function automatic logic [MB_DATA_W-1:0] background_word(input logic on, input logic odd);
-    background_word = on ? (odd ? {(MB_DATA_W / 2) {2'b01}} : {(MB_DATA_W / 2) {2'b10}}) : '0;
-  endfunction
-
   // segment of a one-slice session
   // The segment counts and their running sums are registered from the configuration, which
   // holds while a command waits, and the base and bound follow the segment by one more
@@ -371,7 +366,7 @@ module wtn_mbist
 
   // operation at the current position
   assign code = elements[step[2:0]].codes[index];
-  assign pattern = background_word(background, address[0]);
+  assign pattern = background ? (address[0] ? {16{2'b01}} : {16{2'b10}}) : '0;
   assign far_address = MB_ADDR_W'(1) << step;
   assign last_index = item_address_test ? (index == 2'd3) : (3'(index) + 3'd1 >= elements[step[2:0]].ops);
   assign last_address = item_address_test || (elements[step[2:0]].order ? address == item_base : address == item_last);
@@ -660,7 +655,7 @@ module wtn_mbist
   // It is formed again from the read's position and the configuration, which holds through
   // the session, rather than carried with the read through the pipeline.
   assign compare_value = elements[compare_position.step[2:0]].codes[compare_position.operation][0];
-  assign compare_pattern = background_word(background, compare_position.address[0]);
+  assign compare_pattern = background ? (compare_position.address[0] ? {16{2'b01}} : {16{2'b10}}) : '0;
   assign expected_mask = width_mask(memories[compare_position.memory].width);
 
   always_comb begin
