@@ -174,7 +174,7 @@ CFG_SESSION
 =======  ============  ==========================================================
 Bits     Field         Description
 =======  ============  ==========================================================
-[1:0]    MODE          0 SLICE, 1 KEYON. Values 2 and 3 are refused at RUN.
+[1:0]    MODE          0 SLICE, 1 KEYON. Values 2 and 3 are refused at RUN and RUN_SLICE.
 [2]      STOP_ON_FAIL  End a KEYON session at the boundary after a failing slice.
 [9:4]    SLICES        Slices of a KEYON session, 1 to 32. Reset 1.
 [20:10]  PATS          Patterns per slice P, 16 to 1024 in steps of 16. Reset 256.
@@ -191,7 +191,7 @@ Bits     Field         Description
 [7:4]    PULSES1       Pulses of group 1. Reset 2.
 [11:8]   PULSES2       Pulses of group 2. Reset 2.
 [15:12]  PULSES3       Pulses of group 3. Reset 2.
-[19:16]  GROUP_MASK    Bit g set: group g gets no capture pulse. 0xF is refused.
+[19:16]  GROUP_MASK    Bit g set: group g gets no capture pulse. 0xF is refused at RUN and RUN_SLICE.
 [20]     STAGGER       0: groups pulse together. 1: one group after another.
 [21]     LAUNCH        0: launch-on-capture (LOC). 1: launch-on-shift (LOS). Reset 0.
 =======  ============  ==========================================================
@@ -216,10 +216,10 @@ flops switching on one edge. A group with its PHASE bit set shifts on the fallin
 clk_sys edge half a period before each rising shift edge of the other groups
 (see Staggered shift). Capture pulses, functional clocks and ATE sessions stay
 on rising edges. PHASE does not change PREDICT, the signatures or the OTP
-records. PHASE other than 0 is refused at RUN together with LAUNCH = 1, and
-at an ATE start. CFG_SHIFT is written like the other CFG registers and is
-reached through the capture and X configuration segment of the register
-network.
+records. PHASE other than 0 is refused at RUN and RUN_SLICE together with
+LAUNCH = 1, and at an ATE start. CFG_SHIFT is written like the other CFG
+registers and is reached through the capture and X configuration segment of
+the register network.
 
 CFG_TP
 ^^^^^^
@@ -271,7 +271,7 @@ CMD
 =======  ======  ==============================================================
 Bits     Field   Description
 =======  ======  ==============================================================
-[3:0]    OP      1 RUN, 2 RUN_SLICE, 3 ABORT, 4 CLEAR. Other values are refused.
+[3:0]    OP      1 RUN, 2 RUN_SLICE, 3 ABORT, 4 CLEAR. Other values are refused and set no ERR.
 [12:8]   SLICE   Slice index for RUN in SLICE mode and for RUN_SLICE.
 =======  ======  ==============================================================
 
@@ -285,11 +285,15 @@ Bits     Field         Description
 [1]      DONE          The last session has ended.
 [2]      PASS          The last session ran every slice and every slice matched.
 [3]      FAIL          A slice of the last session mismatched.
-[4]      ABORTED       The last session was shortened by an abort.
+[4]      ABORTED       The last session was shortened by an abort, a cancel of the
+                       request included. In an LBIST session a denial, a Q-Channel
+                       timeout or a record error does not set it.
 [5]      DIAG_PENDING  A diagnostic session is scheduled or running.
 [6]      READY         A RUN would not be refused for busy, lockout or an open OTP transfer.
 [7]      OTP_OPEN      An OTP transfer is still open: one that timed out, or one that completes after an abort.
 [11:8]   PHASE         0 IDLE, 1 FETCH, 2 QUIESCE, 3 DENY_WAIT, 4 ENTER, 5 SHIFT, 6 CAPTURE, 7 SLICE_END, 8 EXIT, 9 RELEASE, 10 ATE, 11 LOCKOUT.
+                       PHASE is not cycle-exact. A read may show the phase of an edge
+                       from three before to one after the edge at which it completes.
 [16:12]  SLICE         Slice index of the current or last slice.
 [17]     WAKE_SEEN     QACTIVE rose during an owned session with WAKE_ABORT clear.
 [18]     DIAG_SESSION  The current or last session is a diagnostic session.
@@ -326,7 +330,8 @@ Bits     Field       COMP_STATUS description
 [1]      ENTERED     The domain is quiesced and in test mode for ATE.
 [2]      RUNNING     The framer has received the start code.
 [3]      REFUSED     The last ATE start request was refused.
-[4]      OVERRUN     A capture was not acknowledged within K tester cycles.
+[4]      OVERRUN     A capture was not acknowledged within K tester cycles. It may
+                     also be set when another end cause comes during a capture.
 [5]      ENDED       The last ATE session has ended.
 [6]      K_SMALL     The last request was refused because K was below its minimum.
 [15:8]   K_MIN       Minimum K for the current CFG_CAPTURE, in tester cycles.
@@ -336,7 +341,9 @@ Access rules
 ^^^^^^^^^^^^
 
 Every transfer that is not listed below completes in its first access cycle
-with pslverr low. A transfer completed with pslverr high changes no register.
+with pslverr low. A transfer completed with pslverr high changes no register,
+except ERR and IRQ_STATUS.ERR of a RUN or RUN_SLICE refused for an invalid
+configuration.
 
 * An address outside the map, read or write, gives PSLVERR.
 * A write to a read-only register gives PSLVERR.
@@ -390,7 +397,8 @@ Command       Outcome
 ============  =============================================================
 RUN           KEYON mode: slices 0 to SLICES-1 in order, one quiesce for all.
               SLICE mode: slice CMD.SLICE alone.
-RUN_SLICE     Slice CMD.SLICE alone, whatever MODE and SLICES hold.
+RUN_SLICE     Slice CMD.SLICE alone, whatever SLICES holds and whether MODE is
+              SLICE or KEYON.
 ABORT         Never refused. Effect by phase below.
 CLEAR         Clears DONE, PASS, FAIL, ABORTED, FAIL_MAP, ERR, DIAG, PREDICT
               and CYCLES.
@@ -414,7 +422,7 @@ it.
 A configuration is invalid when any of these holds:
 
 * MODE is 2 or 3, CHAIN_LEN is 0 or above 150, PATS is below 16, above 1024 or
-  not a multiple of 16, or, in KEYON mode, SLICES is 0 or above 32.
+  not a multiple of 16, or, for a RUN in KEYON mode, SLICES is 0 or above 32.
 * A PULSES field is 0 or above 4, or GROUP_MASK is 0xF.
 * LAUNCH and STAGGER are both 1. Staggered groups cannot all launch on the one
   last shift edge.
@@ -422,8 +430,8 @@ A configuration is invalid when any of these holds:
   half a period before the launch edge, so launch and capture would not be one
   period apart.
 * RESET_HOLD, CFG_QTIMEOUT or PREADY_TIMEOUT is 0.
-* KEYON with SLICES above 1 and a slice length (P+1)C + PW + 4 below the
-  prefetch budget (RETRIES+1) x R x (PREADY_TIMEOUT+2) + 16, with RETRIES and
+* A RUN in KEYON mode with SLICES above 1 and a slice length (P+1)C + PW + 4
+  below the prefetch budget (RETRIES+1) x R x (PREADY_TIMEOUT+2) + 16, with RETRIES and
   PREADY_TIMEOUT from CFG_OTP and R the words of a slice's seed and final
   signature records: 11 with TP_ENABLE clear and 13 with it set. At the reset
   values of CFG_OTP the budget is 610 cycles, or 718 with TP_ENABLE set, so a
@@ -469,10 +477,11 @@ the capture window, W = T + 4 in LOC and W = T + 2 = 3 in LOS, where T = 1,
     PREDICT = K_enter + N x ((P+1) x C + P x W + K_slice) + K_exit
 
 with K_enter = 5, K_slice = 4 and K_exit = 11 + RESET_HOLD. In LOC T is the
-largest PULSES value over the unmasked groups when they pulse together, and the sum of
-PULSES over the unmasked groups when they are staggered. At reset values one
-slice of 256 patterns at C = 150 and W = 6 gives PREDICT = 40,122 and a KEYON
-session of 32 such slices gives 1,282,912. The limits are 40,200 and 1,290,000.
+largest PULSES value over the unmasked groups when they pulse together, and the
+sum of PULSES over the unmasked groups when they are staggered. With every
+group masked T is 0. At reset values one slice of 256 patterns at C = 150 and
+W = 6 gives PREDICT = 40,122 and a KEYON session of 32 such slices gives
+1,282,912. The limits are 40,200 and 1,290,000.
 In LOS (W = 3) the same slice gives 39,354 and the same KEYON session 1,258,336.
 
 Every LBIST session ends with CYCLES equal to PREDICT. An undisturbed session
@@ -704,8 +713,9 @@ A slice whose last shift edge e_last comes before the session's x0 is compared.
 A mismatch sets the FAIL_MAP bit of the slice index, STATUS.FAIL and FAULT.DET
 (fault_det) no later than edge e_last + 8. A failing slice does not change the
 session's timing. With STOP_ON_FAIL set the session exits at the boundary after
-the failing slice. STATUS.PASS is set at the end when every slice ran and
-matched with no abort and no error.
+the failing slice. STATUS.PASS is set when every slice ran and matched with no
+abort and no error. PASS is decided at edge E, so an exit timeout after E
+leaves it set.
 
 Abort
 ^^^^^
@@ -768,8 +778,8 @@ between its fall and the device's answer.
 * Denial. When the synchronized qdeny is 1, qreq_n is set. When the
   synchronized qdeny returns to 0, RETRY_WAIT cycles pass and qreq_n is cleared
   again. After RETRIES retries (RETRIES + 1 requests in all) the last denial sets
-  ERR = DENIED, and FAULT.INF in KEYON mode, and the session ends when qdeny
-  falls.
+  ERR = DENIED, and FAULT.INF in KEYON mode, not in an ATE session, and the
+  session ends when qdeny falls.
 * Entry timeout. When neither answer comes within CFG_QTIMEOUT cycles of qreq_n
   falling, ERR = QTIMEOUT and FAULT.INF are set and PREDICT is rewritten to 2.
   qreq_n stays low. An accept then ends the session with qreq_n set at edge 2,
@@ -777,6 +787,10 @@ between its fall and the device's answer.
 * Exit. After edge E the session stays BUSY (PHASE = RELEASE) until the
   synchronized qaccept_n is 1. If that takes more than CFG_QTIMEOUT cycles,
   ERR = QTIMEOUT and FAULT.INF are set and the session stays BUSY until it comes.
+
+Both timeouts count the synchronized answer. With qreq_n changing at edge f, an
+answer is in time when the first stage of its synchronizer samples it at edge
+f + CFG_QTIMEOUT - 2 or earlier.
 
 The Q-Channel cannot withdraw an unanswered request, so the device's Q-Channel
 interface must be reset together with rst_sys_n.
@@ -830,12 +844,13 @@ final error: ERR = OTP is set at once, the transfer stays open until
 otp_pready rises or the system domain is reset, and STATUS.OTP_OPEN is set
 meanwhile.
 
-The first slice's records are fetched before qreq_n falls, and an error there
-ends the session without a quiesce. Each later slice's records are fetched
-during the slice before it. A record set that is not complete and correct at its
-slice load ends the session at that boundary (x0 is that edge) with ERR = OTP,
-and with FAULT.INF in KEYON mode. A record that is retried successfully changes
-nothing in the session's timing.
+The first slice's seed and final signature records are fetched before qreq_n
+falls, and an error there ends the session without a quiesce. Each later
+slice's records are fetched during the slice before it. A record set that is
+not complete and correct at its slice load ends the session at that boundary
+(x0 is that edge) with ERR = OTP, and with FAULT.INF in KEYON mode, never in a
+diagnostic session. A record that is retried successfully changes nothing in
+the session's timing.
 
 Diagnosis
 ---------
@@ -863,9 +878,9 @@ no session runs. Row r holds unloading shift r.
 DIAG, IRQ_STATUS.DIAG and IRQ_STATUS.DONE are set together at edge E of the
 diagnostic session. A late or bad interval record k starts the exit at x0 equal
 to the last shift edge of window 16k + 16, and PREDICT is rewritten to
-x0 + 11 + RESET_HOLD before the exit starts. STATUS.ABORTED is not set by a
-record error. An ABORT in the diagnostic session follows the abort table and
-sets STATUS.ABORTED and DIAG.INVALID.
+x0 + 11 + RESET_HOLD before the exit starts. This holds for interval records 0
+and 1 too, whose errors do not stop the quiesce. An ABORT in the diagnostic
+session follows the abort table and sets STATUS.ABORTED and DIAG.INVALID.
 
 The diagnostic session is started once the block is idle, its commands are
 answered and a RUN would not be refused for lockout or an open OTP transfer. It
@@ -950,12 +965,12 @@ CFG_TP.TP_ENABLE set dom_tp_en holds ATE_TP from edge 3 to x0 of the exit, and
 no observation point is observed (see Test points).
 
 A capture request of the framer runs the capture window of an LBIST session on
-clk_sys. dom_clk is first switched to clk_sys. Let a be the first edge at which
-that switch is complete. dom_se is cleared at a, train cycle t pulses at
-a + 3 + t, dom_se is set at a + 2 + T, and the switch back to clk_tst is
-requested at a + 3 + T, so edges a + 1, a + 2, a + 3 + T and a + 4 + T carry no
-pulse. The acknowledgment is sent in the cycle in which the switch back is
-complete.
+clk_sys. dom_clk is first switched to clk_sys. Let a_w be the first edge at
+which that switch is complete. dom_se is cleared at a_w, train cycle t pulses at
+a_w + 3 + t, dom_se is set at a_w + 2 + T, and the switch back to clk_tst is
+requested at a_w + 3 + T, so edges a_w + 1, a_w + 2, a_w + 3 + T and
+a_w + 4 + T carry no pulse. The acknowledgment is sent in the cycle in which
+the switch back is complete.
 
 The session ends normally after the final unload period. It ends through the
 abort path on ABORT, STOP, an overrun, QACTIVE with WAKE_ABORT set, the ATE
@@ -987,9 +1002,11 @@ point of the switch, therefore leaves the switch complete no later than a + 12.
 The switch times are checked by make test-unit-occ (end_sweep). Edge x0 of the
 exit is the edge at which the switch is complete, and never earlier than a + 2
 for an end through the abort path, so an abort in a capture window, where
-dom_clk is already on clk_sys, has x0 = a + 2. From x0 on the exit timeline of
-an LBIST session applies, up to qreq_n rising at E = x0 + 11 + RESET_HOLD, so
-isolation is released no later than a + 23. CYCLES counts from edge 0 to E as in
+dom_clk is already on clk_sys, has x0 = a + 2. An end sampled at edge a_w + 2
+or earlier cancels the window's train. No capture pulse follows, and dom_se, if
+still set, falls at x0. From x0 on the exit timeline of an LBIST session
+applies, up to qreq_n rising at E = x0 + 11 + RESET_HOLD, so isolation is
+released no later than a + 23. CYCLES counts from edge 0 to E as in
 LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and the
 ended event is sent, which resets the framer. A refused request also sends
 it. STATUS.PASS is never set by an ATE session, because the tester judges the
@@ -1170,7 +1187,8 @@ range is not applied and answers ERR. At Capture-DR an open segment loads
 WRITE = 0, the ADDR of its last word, the DATA of its last read and ERR, which
 is set when its last access was refused. A write leaves DATA unchanged, and a
 refused read sets it to 0. A read of an address outside the segment, such as
-ID, changes nothing and serves where a scan must send a word without effect.
+ID, answers ERR with DATA 0 and changes no register, so it serves where a scan
+must send a word without effect.
 
 An answer is loaded by a Capture-DR that follows its Update-DR after at least
 24 tck cycles in Run-Test/Idle, with clk_sys at 64 MHz and tck at 16 MHz (make

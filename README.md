@@ -436,10 +436,10 @@ estimated wiring, which gave the clock buffers two to three times the delay
 that extraction gives them after routing. An earlier layout met hold with a
 0.3 ns margin before routing and then missed it by 0.73 ns at the RAM macros'
 data pins (slow corner) and by 0.07 ns at the dom_si outputs (fast corner).
-syn/pre_cts.tcl therefore adds 1.0 ns of hold margin at the macros' clock pins
-and 0.3 ns on the dom_clk clocks for those repairs only, and syn/post_grt.tcl
-removes it before detailed routing, so the routed design is checked against
-the SDC alone.
+syn/pre_cts.tcl therefore adds hold margin for those repairs only, 1.0 ns at
+the macros' clock pins, 0.45 ns on clk_mux_sys and 0.3 ns on clk_mux_tst (none
+on clk_mux_sys_fall), and syn/post_grt.tcl removes it before detailed routing,
+so the routed design is checked against the SDC alone.
 
 ## Known issues
 
