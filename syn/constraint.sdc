@@ -93,8 +93,8 @@ port_delays tck $tck_period \
     [get_ports {trst_n tms tdi}] \
     {}
 
-# tdo and tdo_en change on the falling edge of tck
-port_delays tck $tck_period {} [get_ports {tdo tdo_en}] -clock_fall
+# tdo and tdo_en are launched on the falling tck edge and captured on the next rising one
+port_delays tck $tck_period {} [get_ports {tdo tdo_en}]
 
 # APB reads
 # paddr, psel and pwrite are set in the setup phase and held through the access phase, and the
