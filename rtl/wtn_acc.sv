@@ -212,6 +212,7 @@ module wtn_acc
 
   wtn_sync_handshake #(
       .WIDTH($bits(comp_status_t)),
+      .DST_CLOCK_STOPS(1'b1),
       .SRC_ASYNC_RESET(1'b0)
   ) u_status_handshake (
       .src_clk         (clk),

@@ -251,6 +251,7 @@ module wtn_net
 
   wtn_sync_handshake #(
       .WIDTH($bits(answers_t)),
+      .DST_CLOCK_STOPS(1'b1),
       .SRC_ASYNC_RESET(1'b0)
   ) u_answer_handshake (
       .src_clk         (clk),

@@ -1,6 +1,7 @@
 module wtn_sync_handshake #(
     parameter int unsigned WIDTH = 32,
-    parameter bit SRC_ASYNC_RESET = 1'b0
+    parameter bit SRC_ASYNC_RESET = 1'b0,
+    parameter bit DST_CLOCK_STOPS = 1'b0
 ) (
     input  logic             src_clk,
     input  logic             src_rst,
@@ -33,6 +34,7 @@ module wtn_sync_handshake #(
   logic                   acknowledge;
   logic                   take;
   logic                   delivering;
+  logic                   settled;
   logic [RESET_EDGES-2:0] reset_hold;
 
   // source side
@@ -104,9 +106,28 @@ module wtn_sync_handshake #(
       .q  (request_dst)
   );
 
+  // A destination clock that is stopped through its reset (tck) leaves the synchronizer and
+  // request_seen at their power-up values. Takes wait until both hold levels sampled since the
+  // reset, so a request level that powered up set is never delivered.
+  if (DST_CLOCK_STOPS) begin : g_dst_settle
+    logic [SYNC_STAGES-1:0] settle;
+
+    always_ff @(posedge dst_clk) begin
+      if (dst_rst) begin
+        settle <= '0;
+      end else begin
+        settle <= {settle[SYNC_STAGES-2:0], 1'b1};
+      end
+    end
+
+    assign settled = settle[SYNC_STAGES-1];
+  end else begin : g_dst_running
+    assign settled = 1'b1;
+  end
+
   // a word is taken only on a request seen high on two edges after the synchronizer
   assign take = request_dst & request_seen & ~acknowledge & ~delivering & ~dst_rst &
-      ~src_in_reset_dst;
+      ~src_in_reset_dst & settled;
 
   // a delivery that meets the source's reset is dropped, so none is seen while that reset holds
   assign dst_valid = delivering & ~src_in_reset_dst;

@@ -15,6 +15,8 @@ proofs=(
   wtn_fv_sync_handshake:short_reset_slow_dst
   wtn_fv_sync_handshake:async_reset_slow_dst
   wtn_fv_sync_handshake:cover_dst_reset
+  wtn_fv_sync_handshake:stopped_dst
+  wtn_fv_sync_handshake:cover_stopped_dst
   wtn_fv_clk_mux:fast
   wtn_fv_clk_mux:slow
   wtn_fv_clk_mux:tester_reset_slow

@@ -6,7 +6,8 @@ module wtn_fv_sync_handshake #(
     parameter int unsigned RESET_EDGES = 4,
     parameter int unsigned LATENCY = 40,
     parameter int unsigned SRC_RESET_EDGES = 1,
-    parameter int unsigned DST_RESET_EDGES = 1
+    parameter int unsigned DST_RESET_EDGES = 1,
+    parameter bit DST_CLOCK_STOPS = 1'b0
 ) (
     input logic             gclk,
     input logic             src_clk,
@@ -21,6 +22,8 @@ module wtn_fv_sync_handshake #(
   localparam int unsigned EDGES_W = 4;
   localparam logic [EDGES_W-1:0] HELD_MAX = '1;
   localparam int unsigned LATENCY_W = $clog2(LATENCY + 1);
+  // a destination clock that stops through its reset samples that reset at one edge only
+  localparam int unsigned DST_POWER_UP_EDGES = DST_CLOCK_STOPS ? 1 : RESET_EDGES;
 
   logic                 src_ready;
   logic                 src_in_reset_dst;
@@ -55,7 +58,8 @@ module wtn_fv_sync_handshake #(
 
   wtn_sync_handshake #(
       .WIDTH(WIDTH),
-      .SRC_ASYNC_RESET(SRC_ASYNC_RESET)
+      .SRC_ASYNC_RESET(SRC_ASYNC_RESET),
+      .DST_CLOCK_STOPS(DST_CLOCK_STOPS)
   ) u_dut (
       .src_clk         (src_clk),
       .src_rst         (src_rst),
@@ -69,17 +73,22 @@ module wtn_fv_sync_handshake #(
       .dst_data        (dst_data)
   );
 
-  // the source reset in the destination domain, synchronized as wtn_acc does it
-  wtn_sync #(
-      .WIDTH(1),
-      .STAGES(2),
-      .RESET_VALUE(1'b1)
-  ) u_src_reset_sync (
-      .clk(dst_clk),
-      .rst(dst_rst),
-      .d  (src_rst),
-      .q  (src_in_reset_dst)
-  );
+  // the source reset in the destination domain, synchronized as wtn_acc does it, or tied low as
+  // in both instances whose destination clock stops
+  if (DST_CLOCK_STOPS) begin : g_no_reset_seen
+    assign src_in_reset_dst = 1'b0;
+  end else begin : g_reset_seen
+    wtn_sync #(
+        .WIDTH(1),
+        .STAGES(2),
+        .RESET_VALUE(1'b1)
+    ) u_src_reset_sync (
+        .clk(dst_clk),
+        .rst(dst_rst),
+        .d  (src_rst),
+        .q  (src_in_reset_dst)
+    );
+  end
 
   // gclk flops are turned into solver-step flops by formalff in the .sby, so they see every step
   // clocks toggle at least every SRC_MAX_PHASE or DST_MAX_PHASE steps
@@ -105,17 +114,21 @@ module wtn_fv_sync_handshake #(
     dst_reset_held = '0;
   end
 
+  // the destination clock may stop for any time while its reset is asserted
   always_comb begin
     assume (src_phase < PHASE_W'(SRC_MAX_PHASE));
-    assume (dst_phase < PHASE_W'(DST_MAX_PHASE));
+    if (!DST_CLOCK_STOPS || !dst_rst_last) begin
+      assume (dst_phase < PHASE_W'(DST_MAX_PHASE));
+    end
   end
 
-  // both sides are reset at power-up for RESET_EDGES edges, and freely afterwards
+  // both sides are reset at power-up for RESET_EDGES edges, or the destination for
+  // DST_POWER_UP_EDGES, and freely afterwards
   always_ff @(posedge gclk) begin
     if (src_rise && src_rst_last && src_reset_edges < EDGES_W'(RESET_EDGES)) begin
       src_reset_edges <= src_reset_edges + 1'b1;
     end
-    if (dst_rise && dst_rst_last && dst_reset_edges < EDGES_W'(RESET_EDGES)) begin
+    if (dst_rise && dst_rst_last && dst_reset_edges < EDGES_W'(DST_POWER_UP_EDGES)) begin
       dst_reset_edges <= dst_reset_edges + 1'b1;
     end
   end
@@ -163,7 +176,7 @@ module wtn_fv_sync_handshake #(
     if (src_reset_edges < EDGES_W'(RESET_EDGES)) begin
       assume (src_rst);
     end
-    if (dst_reset_edges < EDGES_W'(RESET_EDGES)) begin
+    if (dst_reset_edges < EDGES_W'(DST_POWER_UP_EDGES)) begin
       assume (dst_rst);
     end
     if (!src_rise) begin
@@ -172,6 +185,14 @@ module wtn_fv_sync_handshake #(
     end
     if (!dst_rise) begin
       assume (dst_rst == dst_rst_last);
+    end
+  end
+
+  // Where the destination clock stops, the source reset rises only within a destination reset,
+  // as jtag_reset follows tap_reset. A system reset of the source alone is left out.
+  always_comb begin
+    if (DST_CLOCK_STOPS && src_rst && !src_rst_last) begin
+      assume (dst_rst);
     end
   end
 
@@ -237,6 +258,33 @@ module wtn_fv_sync_handshake #(
 
   always_comb begin
     c_delivered_after_dst_reset : cover (started && delivered && accepted_in_dst_reset);
+  end
+
+  // reachability of a delivery after a reset through which the destination clock stopped for 8
+  // source edges
+  if (DST_CLOCK_STOPS) begin : g_cover_stopped
+    logic [EDGES_W-1:0] src_edges_stopped;
+    logic stopped_in_reset;
+
+    initial src_edges_stopped = '0;
+    initial stopped_in_reset = 1'b0;
+
+    always_ff @(posedge gclk) begin
+      if (dst_rise) begin
+        src_edges_stopped <= '0;
+      end else if (src_rise && src_edges_stopped != HELD_MAX) begin
+        src_edges_stopped <= src_edges_stopped + 1'b1;
+      end
+      if (dst_rst && src_edges_stopped >= EDGES_W'(8)) begin
+        stopped_in_reset <= 1'b1;
+      end else if (delivered) begin
+        stopped_in_reset <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      c_delivered_after_stop : cover (started && delivered && stopped_in_reset);
+    end
   end
 
   // progress: an owed word arrives within LATENCY steps of its accept or of the last reset

@@ -1,6 +1,7 @@
 module wtn_sync_chk #(
     parameter int unsigned WIDTH = 32,
-    parameter bit SRC_ASYNC_RESET = 1'b0
+    parameter bit SRC_ASYNC_RESET = 1'b0,
+    parameter bit DST_CLOCK_STOPS = 1'b0
 ) (
     input logic             src_clk,
     input logic             src_rst,
@@ -15,6 +16,7 @@ module wtn_sync_chk #(
     input logic             request_dst,
     input logic             src_in_reset_dst,
     input logic             delivering,
+    input logic             settled,
     input logic             dst_valid,
     input logic [WIDTH-1:0] dst_data
 );
@@ -83,14 +85,17 @@ module wtn_sync_chk #(
   a_delivered_word :
   assert property (@(posedge dst_clk) disable iff (dst_rst) dst_valid |-> dst_data == word);
 
-  // no reset: like the acknowledge, the flag must outlast a destination reset
+  // No reset: like the acknowledge, the flag must outlast a destination reset. It is cleared
+  // while the destination settles, because a clock stopped through that reset leaves it at its
+  // power-up value. Where the destination clock can stop, the source is reset with the
+  // destination, so no request is pending across that reset.
   always_ff @(posedge dst_clk) begin
-    if (!request_dst) begin
+    if (!request_dst || !settled) begin
       delivered <= 1'b0;
     end else if (dst_valid && !dst_rst) begin
       delivered <= 1'b1;
     end
-    if (dst_rst || src_in_reset_dst || !request_dst || acknowledge || delivering) begin
+    if (dst_rst || src_in_reset_dst || !request_dst || acknowledge || delivering || !settled) begin
       waiting <= '0;
     end else if (waiting != '1) begin
       waiting <= waiting + 1'b1;
@@ -103,11 +108,29 @@ module wtn_sync_chk #(
   a_request_taken :
   assert property (@(posedge dst_clk) disable iff (dst_rst) waiting != '1);
 
+  // A destination clock that stops through its reset leaves the request synchronizer at its
+  // power-up value, so nothing is taken before the fourth edge from one that samples the reset.
+  if (DST_CLOCK_STOPS) begin : g_dst_stops
+    logic [1:0] since_reset;
+
+    always_ff @(posedge dst_clk) begin
+      if (dst_rst) begin
+        since_reset <= '0;
+      end else if (since_reset != 2'd2) begin
+        since_reset <= since_reset + 1'b1;
+      end
+    end
+
+    a_take_after_reset :
+    assert property (@(posedge dst_clk) take |-> since_reset == 2'd2);
+  end
+
 endmodule
 
 bind wtn_sync_handshake wtn_sync_chk #(
     .WIDTH(WIDTH),
-    .SRC_ASYNC_RESET(SRC_ASYNC_RESET)
+    .SRC_ASYNC_RESET(SRC_ASYNC_RESET),
+    .DST_CLOCK_STOPS(DST_CLOCK_STOPS)
 ) u_sync_chk (
     .src_clk         (src_clk),
     .src_rst         (src_rst),
@@ -122,6 +145,7 @@ bind wtn_sync_handshake wtn_sync_chk #(
     .request_dst     (request_dst),
     .src_in_reset_dst(src_in_reset_dst),
     .delivering      (delivering),
+    .settled         (settled),
     .dst_valid       (dst_valid),
     .dst_data        (dst_data)
 );

@@ -434,7 +434,7 @@ module sync_lane #(
         "dst_reset": test_dst_reset(1'b1, 1'b0);
         "dst_reset_no_loss": test_dst_reset(1'b0, 1'b0);
         "dst_reset_in_flight": test_dst_reset(1'b0, 1'b1);
-        "pulse_after_reset", "pulse_reset_parked", "pulse_reset_traffic": begin
+        "pulse_after_reset", "pulse_reset_parked", "pulse_reset_traffic", "dst_stopped_reset": begin
           // held in reset, so that its checker does not judge flops left at power-up values
           src_rst = 1'b1;
           $display("[%s] takes no part in this test", name);
@@ -687,6 +687,217 @@ module sync_pulse_lane #(
 
 endmodule
 
+module sync_stop_lane (
+    input logic src_clk
+);
+
+  localparam int unsigned WIDTH = 32;
+  localparam int unsigned TCK_PERIOD = 62500;
+  localparam int unsigned ROUNDS = 40;
+  localparam int unsigned RESET_CYCLES = 14;
+  // destination edges from the first one after a reset to the first delivery
+  localparam int unsigned FIRST_DELIVERY = 16;
+
+  typedef logic [WIDTH-1:0] word_t;
+
+  logic  dst_clk = 1'b0;
+  bit    dst_running = 1'b0;
+  int unsigned period;
+  logic  src_rst = 1'b1;
+  logic  src_valid = 1'b0;
+  word_t src_data = '0;
+  logic  src_ready;
+  logic  dst_rst = 1'b1;
+  logic  dst_valid;
+  word_t dst_data;
+
+  // clk_sys to tck with the destination reset as tap_reset drives it, as in the status copy
+  wtn_sync_handshake #(
+      .WIDTH(WIDTH),
+      .SRC_ASYNC_RESET(1'b0),
+      .DST_CLOCK_STOPS(1'b1)
+  ) u_dut (
+      .src_clk(src_clk),
+      .src_rst(src_rst),
+      .src_valid(src_valid),
+      .src_data(src_data),
+      .src_ready(src_ready),
+      .dst_clk(dst_clk),
+      .dst_rst(dst_rst),
+      .src_in_reset_dst(1'b0),
+      .dst_valid(dst_valid),
+      .dst_data(dst_data)
+  );
+
+  string name = "clk_sys to a stopping tck";
+  bit done = 1'b0;
+  int unsigned errors = 0;
+  longint unsigned dst_edges = 0;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 40) $display("[%s] dst edge %0d error: %s", name, dst_edges, text);
+  endtask
+
+  // scoreboard: words accepted since the last reset, in order, and those cut by a reset
+  word_t pending[$];
+  bit stale[word_t];
+  int unsigned delivered_count = 0;
+  int unsigned stale_count = 0;
+
+  always @(posedge src_clk) begin
+    if (src_valid && src_ready && !src_rst) pending.push_back(src_data);
+  end
+
+  always @(posedge dst_clk) begin
+    dst_edges++;
+    if (dst_valid && !dst_rst) begin
+      delivered_count++;
+      if (pending.size() > 0 && pending[0] == dst_data) begin
+        void'(pending.pop_front());
+      end else if (stale.exists(dst_data)) begin
+        stale_count++;
+        error($sformatf("word %h accepted before the reset delivered after it", dst_data));
+      end else if (dst_data inside {pending}) begin
+        error($sformatf("word %h delivered ahead of %h", dst_data, pending[0]));
+      end else begin
+        error($sformatf("word %h delivered, never accepted", dst_data));
+      end
+    end
+  end
+
+  // source as the status refresh drives it: a word offered in every cycle
+  task automatic drive_source();
+    forever begin
+      @(posedge src_clk);
+      #1;
+      src_valid = !src_rst;
+      src_data  = $urandom();
+    end
+  endtask
+
+  initial begin
+    forever begin
+      wait (dst_running);
+      #(period - period / 2) dst_clk = 1'b1;
+      #(period / 2) dst_clk = 1'b0;
+    end
+  end
+
+  task automatic src_step();
+    @(posedge src_clk);
+    #1;
+  endtask
+
+  task automatic dst_step();
+    @(posedge dst_clk);
+    #1;
+  endtask
+
+  task automatic park_dst();
+    dst_running = 1'b0;
+    #(period + 1);
+  endtask
+
+  // the source reset follows the destination's by two or three source edges, as jtag_reset
+  // follows tap_reset, and words accepted before it are stale from then on
+  task automatic reset_src();
+    repeat ($urandom_range(2, 3)) src_step();
+    src_rst = 1'b1;
+    foreach (pending[i]) stale[pending[i]] = 1'b1;
+    pending.delete();
+  endtask
+
+  // tap_reset falls at a destination edge and jtag_reset three or four source edges later
+  task automatic release_at_dst_edge(output longint unsigned release_edge);
+    dst_step();
+    dst_rst = 1'b0;
+    release_edge = dst_edges;
+    repeat ($urandom_range(3, 4)) src_step();
+    src_rst = 1'b0;
+  endtask
+
+  // Round 0 starts from power-up with the request synchronizer and request_seen set and the
+  // acknowledge low, the state that takes a word at the second edge. Later rounds either stop
+  // the clock at a random point of the refresh, before or after the destination reset, or keep
+  // it running through a reset of one to three edges, as Test-Logic-Reset does.
+  task automatic test_dst_stopped_reset();
+    int unsigned left_set;
+    int unsigned first_longest;
+    int unsigned stopped;
+    left_set = 0;
+    first_longest = 0;
+    stopped = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned release_edge;
+      int unsigned earlier;
+      earlier = delivered_count;
+      if (round == 0 || $urandom_range(2) != 0) begin
+        stopped++;
+        if (round > 0) begin
+          repeat ($urandom_range(20, 200)) dst_step();
+          #($urandom_range(1, period));
+          if ($urandom_range(1)) begin
+            park_dst();
+            #($urandom_range(1, period));
+            dst_rst = 1'b1;
+          end else begin
+            dst_rst = 1'b1;
+            repeat ($urandom_range(0, 3)) dst_step();
+            park_dst();
+          end
+          reset_src();
+        end
+        repeat (RESET_CYCLES) src_step();
+        repeat ($urandom_range(2, 40)) src_step();
+        dst_running = 1'b1;
+        release_at_dst_edge(release_edge);
+        if (u_dut.request_dst === 1'b1 && u_dut.request_seen === 1'b1 && u_dut.acknowledge === 1'b0)
+          left_set++;
+      end else begin
+        repeat ($urandom_range(20, 200)) dst_step();
+        dst_rst = 1'b1;
+        fork
+          reset_src();
+          repeat ($urandom_range(0, 2)) dst_step();
+        join
+        release_at_dst_edge(release_edge);
+      end
+
+      while (delivered_count == earlier && dst_edges - release_edge < FIRST_DELIVERY) dst_step();
+      if (delivered_count == earlier)
+        error($sformatf("nothing delivered in %0d edges after the reset", FIRST_DELIVERY));
+      else if (dst_edges - release_edge > first_longest) first_longest = dst_edges - release_edge;
+    end
+    $display("[%s] %0d resets, %0d with the clock stopped, %0d of those with a request level",
+             name, ROUNDS, stopped, left_set);
+    $display("[%s] %0d words delivered, %0d stale, the first after a reset by edge %0d", name,
+             delivered_count, stale_count, first_longest);
+  endtask
+
+  initial begin
+    string test_name;
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // no random draw in other tests, which would change their stimulus
+    if (test_name == "dst_stopped_reset") begin
+      void'($urandom(seed * 2 + 11));
+      period = TCK_PERIOD + $urandom_range(TCK_PERIOD / 200);
+      // power-up values that take a word at the second edge in a destination without settling
+      u_dut.u_request_sync.stage = '1;
+      u_dut.request_seen = 1'b1;
+      u_dut.acknowledge = 1'b0;
+      fork
+        drive_source();
+      join_none
+      test_dst_stopped_reset();
+    end
+    done = 1'b1;
+  end
+
+endmodule
+
 module sync_tb;
 
   localparam int unsigned DST_HIGH = 7812;
@@ -728,14 +939,19 @@ module sync_tb;
       .src_clk(dst_clk)
   );
 
+  // clk_sys to tck, whose clock stops through its reset
+  sync_stop_lane u_stop_tck (.src_clk(dst_clk));
+
   initial begin
     string test_name;
     int unsigned seed;
     int unsigned errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    wait (u_sync_reset.done && u_async_reset.done && u_pulse_tst.done && u_pulse_tck.done);
-    errors = u_sync_reset.errors + u_async_reset.errors + u_pulse_tst.errors + u_pulse_tck.errors;
+    wait (u_sync_reset.done && u_async_reset.done && u_pulse_tst.done && u_pulse_tck.done &&
+          u_stop_tck.done);
+    errors = u_sync_reset.errors + u_async_reset.errors + u_pulse_tst.errors + u_pulse_tck.errors +
+        u_stop_tck.errors;
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;

@@ -8,6 +8,9 @@ module tap_tb;
   localparam int unsigned SYS_LOW = 7813;
   localparam int unsigned TCK_PERIOD = 62500;
   localparam int unsigned STATUS_LATENCY = 16;
+  localparam int unsigned STATUS_ROUNDS = 12;
+  // clk_sys cycles from the fall of the resets to their release
+  localparam int unsigned POWER_UP_RESET = 14;
   localparam int unsigned UPDATE_SPACING = 10;
   localparam int unsigned TRST_OFFSETS = 24;
   localparam int unsigned TRST_STEP = TCK_PERIOD / 16;
@@ -1671,6 +1674,139 @@ module tap_tb;
     end
   endtask
 
+  // tck copy of COMP_STATUS against the words the system domain offered since the last reset,
+  // and network answers, of which none is owed after a reset until the next access
+  localparam int unsigned STATUS_W = $bits(comp_status_t);
+
+  bit status_probe = 1'b0;
+  bit answer_probe = 1'b0;
+  bit status_offered[logic [STATUS_W-1:0]];
+  int unsigned status_taken = 0;
+
+  always @(negedge clk_sys) begin
+    if (status_probe && rst === 1'b0 && ctrl.jtag_reset === 1'b0)
+      status_offered[comp_status] = 1'b1;
+  end
+
+  always @(negedge tck) begin
+    if (status_probe) begin
+      if (u_dut.u_status_handshake.dst_valid === 1'b1) begin
+        status_taken++;
+        if (!status_offered.exists(u_dut.comp_status_tck))
+          error($sformatf("tck side took COMP_STATUS %h, not offered since the reset",
+                          u_dut.comp_status_tck));
+      end else if (u_dut.comp_status_tck !== '0 &&
+                   !status_offered.exists(u_dut.comp_status_tck)) begin
+        error($sformatf("tck copy of COMP_STATUS is %h, not offered since the reset",
+                        u_dut.comp_status_tck));
+      end
+    end
+    if (answer_probe && u_dut.u_net.u_answer_handshake.dst_valid === 1'b1)
+      error("network answer taken with no access since the reset");
+  end
+
+  function automatic comp_status_t fresh_status(input comp_status_t previous);
+    comp_status_t value;
+    do value = comp_status_t'($urandom()); while (value == '0 || value == previous);
+    return value;
+  endfunction
+
+  // Resets with tck stopped: trst_n falls with the system reset at power-up and with or without
+  // it later. Before the later ones tck is parked at a random point of the status refresh, in
+  // half of them shortly after a network read. tck starts 2 to 40 clk_sys cycles after the
+  // release with tms low at its first edge.
+  task automatic test_status_power_up();
+    logic [35:0] word;
+    logic [35:0] captured;
+    segments_t words_in;
+    int unsigned status_left;
+    int unsigned answer_left;
+    int unsigned reads;
+    status_left = 0;
+    answer_left = 0;
+    reads = 0;
+    status_probe = 1'b1;
+    comp_status = fresh_status('0);
+    for (int round = 0; round < STATUS_ROUNDS; round++) begin
+      bit system;
+      system = round == 0 || $urandom_range(1);
+      if (round > 0) begin
+        if ($urandom_range(1)) begin
+          instruction(CODE_IJTAG);
+          net_sibs(4'b0001);
+          words_in = nop_words();
+          words_in[0] = access_word(1'b0, 12'h010, '0);
+          net_send(words_in);
+          idle($urandom_range(0, 10));
+          reads++;
+        end
+        #($urandom_range(1, TCK_PERIOD));
+        tck_running = 1'b0;
+        #(2 * TCK_PERIOD);
+        #($urandom_range(1, SYS_HIGH + SYS_LOW));
+      end
+      trst_n = 1'b0;
+      answer_probe = 1'b1;
+      sibs_open = '0;
+      if (system) begin
+        rst_sys_n = 1'b0;
+        rst = 1'b1;
+      end
+
+      // a new value once the system domain holds the status source in reset
+      do @(posedge clk_sys); while (ctrl.jtag_reset !== 1'b1);
+      #1;
+      status_offered.delete();
+      comp_status = fresh_status(comp_status);
+      sys_wait(POWER_UP_RESET - 4);
+      #($urandom_range(1, SYS_HIGH + SYS_LOW - 2));
+      trst_n = 1'b1;
+      rst_sys_n = 1'b1;
+      if (system) begin
+        sys_wait(2);
+        #1 rst = 1'b0;
+      end
+
+      sys_wait($urandom_range(2, 40));
+      tms = 1'b0;
+      tck_running = 1'b1;
+      @(posedge tck);
+      @(negedge tck);
+      if (u_dut.u_status_handshake.request_dst === 1'b1 &&
+          u_dut.u_status_handshake.request_seen === 1'b1 &&
+          u_dut.u_status_handshake.acknowledge === 1'b0) begin
+        status_left++;
+        if (debug)
+          $display("[%0t] round %0d: status request level from before the reset", $time, round);
+      end
+      if (u_dut.u_net.u_answer_handshake.request_dst === 1'b1 &&
+          u_dut.u_net.u_answer_handshake.request_seen === 1'b1 &&
+          u_dut.u_net.u_answer_handshake.acknowledge === 1'b0) begin
+        answer_left++;
+        if (debug)
+          $display("[%0t] round %0d: answer request level from before the reset", $time, round);
+      end
+      @(posedge tck);
+      #1;
+      instruction(CODE_COMP_MODE);
+      word = random_cfg();
+      comp_scan(word, captured);
+      if (captured[15:0] !== comp_status)
+        error($sformatf("first COMP_STATUS capture after the reset %h, expected %h", captured[15:0],
+                        comp_status));
+      sys_wait(40);
+      expect_delivered('{word}, "update after a reset with tck stopped");
+      idle($urandom_range(0, 30));
+      answer_probe = 1'b0;
+    end
+    $display("%0d restarts, %0d after a network read, %0d words of COMP_STATUS taken",
+             STATUS_ROUNDS, reads, status_taken);
+    $display("request level from before the reset at a restart: status %0d, answers %0d",
+             status_left, answer_left);
+    if (status_left == 0) error("no restart found a status request level from before the reset");
+    status_probe = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "idcode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1686,6 +1822,7 @@ module tap_tb;
       "comp_update": test_comp_update();
       "status_capture": test_status_capture();
       "status_after_reset": test_status_after_reset();
+      "status_power_up": test_status_power_up();
       "trst_pulse": test_trst_pulse();
       "tlr": test_tlr();
       "trst_static": test_trst_static();
