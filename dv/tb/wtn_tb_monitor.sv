@@ -430,12 +430,13 @@ module wtn_tb_monitor
     return -1;
   endfunction
 
-  // Every dom_clk high phase is half a clk_sys period, so two pulses never
-  // merge. A pulse rises on a rising clk_sys edge, or on a falling one for the
-  // shift of a falling-phase group. Between pulses of the same kind the low phase
-  // is half a period plus whole periods, between a falling-edge and a rising-edge
-  // pulse at least one whole period. A low phase that began before the checks
-  // were armed, as at power-up, is not measured.
+  // Every dom_clk high phase is one clk_sys level, so two pulses never merge. A
+  // pulse rises on a rising clk_sys edge and lasts the high level, or on a falling
+  // one for the shift of a falling-phase group and lasts the low level. Between
+  // pulses of the same kind the low phase is the other level plus whole periods,
+  // between a falling-edge and a rising-edge pulse at least one whole period. A
+  // low phase that began before the checks were armed, as at power-up, is not
+  // measured.
   bit [3:0] fall_armed = '0;
   bit [3:0] rose_on_fall = '0;
 
@@ -448,27 +449,35 @@ module wtn_tb_monitor
     always @(posedge dom_clk[g]) begin
       realtime low;
       longint unsigned stamp;
+      longint unsigned offset;
       longint unsigned next_edge;
+      int unsigned period;
+      int unsigned lead;
       bit on_fall;
       bit kind_changed;
       rise_time[g] = $realtime;
       pulses_total[g]++;
       stamp = longint'($realtime);
-      on_fall = (stamp / SYS_HALF) % 2 == 0;
+
+      // place in the clk_sys period, 0 at a rising edge
+      period = sys_high + sys_low;
+      offset = (stamp + sys_high) % period;
+      on_fall = offset >= sys_high;
+      lead = on_fall ? sys_high : sys_low;
       kind_changed = on_fall != rose_on_fall[g];
       rose_on_fall[g] = on_fall;
       next_edge = edge_count + 1;
       if (wtn_tb_pkg::armed && fall_armed[g] && fall_time[g] > 0) begin
         low = rise_time[g] - fall_time[g];
-        if (low < SYS_HALF || (!kind_changed && (longint'(low) - SYS_HALF) % SYS_PERIOD != 0)
-            || (kind_changed && (low < SYS_PERIOD || longint'(low) % SYS_PERIOD != 0))) begin
+        if (low < lead || (!kind_changed && (longint'(low) - lead) % period != 0)
+            || (kind_changed && (low < period || longint'(low) % period != 0))) begin
           phase_errors++;
           fail($sformatf("dom_clk[%0d] low phase %0t before a rise on a %s clk_sys edge", g, low,
                          on_fall ? "falling" : "rising"));
         end
       end
       if (wtn_tb_pkg::armed) begin
-        if (stamp % SYS_HALF != 0) begin
+        if (offset != 0 && offset != sys_high) begin
           kind_error($sformatf("dom_clk[%0d] rose off the clk_sys edges", g));
         end else if (on_fall) begin
           falling_pulses++;
@@ -491,7 +500,7 @@ module wtn_tb_monitor
       fall_time[g] = $realtime;
       fall_armed[g] = wtn_tb_pkg::armed;
       high = fall_time[g] - rise_time[g];
-      if (wtn_tb_pkg::armed && rise_time[g] > 0 && high != SYS_HALF) begin
+      if (wtn_tb_pkg::armed && rise_time[g] > 0 && high != (rose_on_fall[g] ? sys_low : sys_high)) begin
         phase_errors++;
         fail($sformatf("dom_clk[%0d] high phase %0t", g, high));
       end

@@ -6,6 +6,10 @@ package wtn_tb_pkg;
   localparam int unsigned TST_HALF = 15625;
   localparam int unsigned TCK_HALF = 31250;
 
+  // clk_sys levels in ps, set at time 0 by the testbench's clock generator
+  int unsigned sys_high = SYS_HALF;
+  int unsigned sys_low = SYS_HALF;
+
   // register bits
   localparam int unsigned ST_BUSY = 0;
   localparam int unsigned ST_DONE = 1;

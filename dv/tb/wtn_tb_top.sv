@@ -82,7 +82,16 @@ module wtn_tb_top;
   logic [cut_pkg::PROBE_WIDTH-1:0] x_probe;
   logic [31:0] x_state = 32'h1;
 
-  always #(SYS_HALF) clk_sys = ~clk_sys;
+  // +sys_high and +sys_low set the clk_sys levels in ps. The monitor's pulse rules follow them,
+  // but the ATE phase checks and the memory bus rules assume two equal levels.
+  initial begin
+    void'($value$plusargs("sys_high=%d", sys_high));
+    void'($value$plusargs("sys_low=%d", sys_low));
+    forever begin
+      #(sys_low) clk_sys = 1'b1;
+      #(sys_high) clk_sys = 1'b0;
+    end
+  end
 
   wtn_top u_dut (
       .clk_sys       (clk_sys),

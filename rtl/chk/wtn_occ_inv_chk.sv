@@ -13,6 +13,15 @@ module wtn_occ_inv_chk
     input logic         [NUM_GROUPS-1:0] dom_clk
 );
 
+  // Levels are taken in whole time steps, so that they compare exactly. At 64 MHz the two clk_sys
+  // levels are 7,812 and 7,813 ps long, and no real half period matches either of them. The
+  // benches build with a 1 ps time unit, and a coarser one would round the levels.
+  initial begin
+    a_time_unit :
+    assert (1ps == 1.0)
+    else $fatal(1, "wtn_occ_inv_chk needs a time unit of 1 ps");
+  end
+
   localparam int unsigned TRAIN_W = 5;
   localparam int unsigned RISE_W = 8;
 
@@ -22,9 +31,12 @@ module wtn_occ_inv_chk
   // checks must stay off until the first reset.
   // verilator lint_off PROCASSINIT
   logic reset_seen = 1'b0;
-  realtime sys_rise_time = 0;
-  realtime sys_half = 0;
+  time sys_rise_time = 0;
+  time sys_fall_time = 0;
+  time sys_high = 0;
+  time sys_low = 0;
   // verilator lint_on PROCASSINIT
+  logic sys_measured;
   logic [NUM_GROUPS-1:0] pulse;
   logic [NUM_GROUPS-1:0] pulse_fall;
   logic [NUM_GROUPS-1:0] fall_allowed;
@@ -150,31 +162,47 @@ module wtn_occ_inv_chk
       train_active |-> !pulse_fall[g]);
   end
 
-  // level lengths against the measured clk_sys half period
+  // clk_sys levels as last measured
   always @(posedge clk_sys) begin
-    if (sys_rise_time > 0) sys_half <= ($realtime - sys_rise_time) / 2;
-    sys_rise_time <= $realtime;
+    if (sys_fall_time != 0) sys_low <= $time - sys_fall_time;
+    sys_rise_time <= $time;
   end
 
+  always @(negedge clk_sys) begin
+    if (sys_rise_time != 0) sys_high <= $time - sys_rise_time;
+    sys_fall_time <= $time;
+  end
+
+  assign sys_measured = sys_high != 0 && sys_low != 0;
+
+  // A dom_clk level copies the clk_sys level in which it starts, or a longer clk_tst level, so it
+  // must last at least as long as that clk_sys level.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_level
     // verilator lint_off PROCASSINIT
-    realtime change_time = 0;
+    time  change_time = 0;
+    logic change_on_high = 1'b0;
     // verilator lint_on PROCASSINIT
+    time  level_min;
+
+    assign level_min = change_on_high ? sys_high : sys_low;
 
     // The concurrent checks sample change_time before the time step, so a runt whose two edges
     // fall in one time step is caught only by the immediate check in the edge process.
     always @(posedge dom_clk[g] or negedge dom_clk[g]) begin
       a_level_length :
-      assert (sys_half == 0 || $realtime - change_time >= sys_half)
-      else $error("group %0d level of %0t", g, $realtime - change_time);
-      change_time <= $realtime;
+      assert (!sys_measured || $time - change_time >= level_min)
+      else
+        $error("group %0d level of %0t after a clk_sys %s level of %0t", g, $time - change_time,
+               change_on_high ? "high" : "low", level_min);
+      change_time <= $time;
+      change_on_high <= clk_sys;
     end
 
     a_high_length :
-    assert property (@(negedge dom_clk[g]) sys_half == 0 || $realtime - change_time >= sys_half);
+    assert property (@(negedge dom_clk[g]) !sys_measured || $time - change_time >= level_min);
 
     a_low_length :
-    assert property (@(posedge dom_clk[g]) sys_half == 0 || $realtime - change_time >= sys_half);
+    assert property (@(posedge dom_clk[g]) !sys_measured || $time - change_time >= level_min);
 
     // a pulse that rises at a falling clk_sys edge, and one whole period low between pulses of
     // the two kinds
@@ -192,11 +220,11 @@ module wtn_occ_inv_chk
         assert (fall_allowed[g])
         else $error("group %0d pulses at a falling clk_sys edge outside a falling-phase shift", g);
       end
-      if (reset_seen && sys_half != 0 && fall_kind != last_fall_kind) begin
+      if (reset_seen && sys_measured && fall_kind != last_fall_kind) begin
         a_kind_gap :
-        assert ($realtime - change_time >= 2 * sys_half)
+        assert ($time - change_time >= sys_high + sys_low)
         else $error("group %0d low for %0t between a rising-phase and a falling-phase pulse", g,
-                    $realtime - change_time);
+                    $time - change_time);
       end
       last_fall_kind <= fall_kind;
     end

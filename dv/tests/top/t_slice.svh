@@ -50,6 +50,20 @@
     end
   endtask
 
+  // run_slice with clk_sys at 64 MHz, its high level 1 ps longer than its low level
+  task automatic t_run_slice_64mhz();
+    realtime rise;
+    realtime fall;
+    @(posedge clk_sys);
+    rise = $realtime;
+    @(negedge clk_sys);
+    fall = $realtime;
+    @(posedge clk_sys);
+    check_eq(longint'($realtime - rise), 15625, "clk_sys period");
+    check_eq(longint'(fall - rise), 7813, "clk_sys high level");
+    t_run_slice();
+  endtask
+
   // a stuck-at and a transition defect, one session each
   task automatic t_slice_defects();
     session_cfg_t cfg;

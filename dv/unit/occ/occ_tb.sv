@@ -4,15 +4,33 @@ module occ_tb;
   import wtn_pkg::*;
   import wtn_unit_pkg::train_pulse;
 
-  // clk_sys runs 1 ps short of 64 MHz, so that its two levels are equal and no dom_clk level
-  // falls short of the half period that wtn_occ_inv_chk measures
-  localparam int unsigned SYS_PERIOD = 15624;
-  localparam int unsigned SYS_HIGH = SYS_PERIOD / 2;
-  localparam int unsigned SYS_LOW = SYS_PERIOD - SYS_HIGH;
+  // clk_sys runs at the top-level bench's 15,624 ps with two equal levels. A test named
+  // <test>_64mhz runs <test> at the specified 15,625 ps, high for 7,813 ps and low for 7,812 ps.
+  localparam int unsigned SYS_HALF = 7812;
+  localparam string CLOCK_SUFFIX = "_64mhz";
   localparam int unsigned TST_HALF = 15625;
   localparam int unsigned SLOW_TST_HALF = 20833;
   localparam int unsigned STOP_CYCLES = 4;
   localparam int unsigned MAX_EDGES = 1 << 20;
+
+  function automatic string test_of(input string name);
+    int unsigned base;
+    if (name.len() <= CLOCK_SUFFIX.len()) return name;
+    base = name.len() - CLOCK_SUFFIX.len();
+    if (name.substr(base, name.len() - 1) != CLOCK_SUFFIX) return name;
+    return name.substr(0, base - 1);
+  endfunction
+
+  function automatic bit specified_clock();
+    string name;
+    if (!$value$plusargs("test=%s", name)) return 0;
+    return test_of(name) != name;
+  endfunction
+
+  // set before any process starts, because the clocks and the tester offset read them at time 0
+  int unsigned sys_high = specified_clock() ? SYS_HALF + 1 : SYS_HALF;
+  int unsigned sys_low = SYS_HALF;
+  int unsigned sys_period = specified_clock() ? 2 * SYS_HALF + 1 : 2 * SYS_HALF;
 
   logic clk_sys;
   logic clk_sys_n;
@@ -50,8 +68,8 @@ module occ_tb;
   initial begin
     clk_sys = 0;
     forever begin
-      #SYS_LOW clk_sys = 1;
-      #SYS_HIGH clk_sys = 0;
+      #(sys_low) clk_sys = 1;
+      #(sys_high) clk_sys = 0;
     end
   end
 
@@ -60,9 +78,9 @@ module occ_tb;
   // tester edges are kept 150 ps away from clk_sys edges, so that no sample is a tie
   function automatic bit near_sys_edge(input realtime t);
     longint phase;
-    phase = (longint'(t) - SYS_LOW) % SYS_PERIOD;
-    if (phase < 0) phase += SYS_PERIOD;
-    return phase < 150 || phase > SYS_PERIOD - 150 || (phase > SYS_HIGH - 150 && phase < SYS_HIGH + 150);
+    phase = (longint'(t) - sys_low) % sys_period;
+    if (phase < 0) phase += sys_period;
+    return phase < 150 || phase > sys_period - 150 || (phase > sys_high - 150 && phase < sys_high + 150);
   endfunction
 
   // the tester clock is parked low when stopped and restarts with a high phase
@@ -73,7 +91,7 @@ module occ_tb;
     forever begin
       if (!tester_running) begin
         wait (tester_running);
-        #(1000 + $urandom_range(SYS_PERIOD));
+        #(1000 + $urandom_range(sys_period));
       end
       while (near_sys_edge($realtime) || near_sys_edge($realtime + tester_half)) #200;
       clk_tst = 1;
@@ -87,17 +105,17 @@ module occ_tb;
 
   function automatic int edge_of(input realtime t);
     longint offset;
-    offset = longint'(t) - SYS_LOW;
-    if (offset < 0 || offset % SYS_PERIOD != 0) return -1;
-    return int'(offset / SYS_PERIOD);
+    offset = longint'(t) - sys_low;
+    if (offset < 0 || offset % sys_period != 0) return -1;
+    return int'(offset / sys_period);
   endfunction
 
   // a pulse that rises at a falling clk_sys edge belongs to the rising edge that ends it
   function automatic int fall_edge_of(input realtime t);
     longint offset;
-    offset = longint'(t) - SYS_PERIOD;
-    if (offset < 0 || offset % SYS_PERIOD != 0) return -1;
-    return int'(offset / SYS_PERIOD) + 1;
+    offset = longint'(t) - sys_period;
+    if (offset < 0 || offset % sys_period != 0) return -1;
+    return int'(offset / sys_period) + 1;
   endfunction
 
   int unsigned errors;
@@ -329,9 +347,9 @@ module occ_tb;
       end else begin
         error($sformatf("group %0d rises at %0t, on no clock edge", g, $realtime));
       end
-      if (source_falling != last_falling) low_min = SYS_PERIOD;
-      else if (source_falling) low_min = SYS_HIGH;
-      else low_min = SYS_LOW;
+      if (source_falling != last_falling) low_min = sys_period;
+      else if (source_falling) low_min = sys_high;
+      else low_min = sys_low;
       if (fall >= 0 && $realtime - fall < low_min)
         error($sformatf(
               "group %0d low phase of %0t ps before a %s pulse",
@@ -346,9 +364,9 @@ module occ_tb;
       realtime width;
       width = $realtime - rise;
       fall  = $realtime;
-      if (!source_tester && !source_falling && width != SYS_HIGH)
+      if (!source_tester && !source_falling && width != sys_high)
         error($sformatf("group %0d system pulse of %0t ps", g, width));
-      if (source_falling && width != SYS_LOW)
+      if (source_falling && width != sys_low)
         error($sformatf("group %0d falling-edge pulse of %0t ps", g, width));
       if (source_tester && width != tester_half)
         error($sformatf("group %0d tester pulse of %0t ps", g, width));
@@ -364,14 +382,14 @@ module occ_tb;
   end
 
   always @(posedge mux_clk) begin
-    if (mux_fall >= 0 && $realtime - mux_fall < SYS_LOW)
+    if (mux_fall >= 0 && $realtime - mux_fall < sys_low)
       error($sformatf("mux output low phase of %0t ps", $realtime - mux_fall));
     mux_rise = $realtime;
   end
 
   always @(negedge mux_clk) begin
     mux_fall = $realtime;
-    if (mux_rise >= 0 && $realtime - mux_rise != SYS_HIGH && $realtime - mux_rise != tester_half)
+    if (mux_rise >= 0 && $realtime - mux_rise != sys_high && $realtime - mux_rise != tester_half)
       error($sformatf("mux output high phase of %0t ps", $realtime - mux_rise));
   end
 
@@ -868,7 +886,7 @@ module occ_tb;
                tester_pulses[0] - tester_before[0]);
 
       // odd rounds end like a session, with stop and the deselect together
-      repeat ($urandom_range(0, 2 * SLOW_TST_HALF / SYS_PERIOD)) tick();
+      repeat ($urandom_range(0, 2 * SLOW_TST_HALF / sys_period)) tick();
       if (n % 2) begin
         occ_if.stop = 1;
         occ_if.ate_sel_tst = 0;
@@ -910,7 +928,7 @@ module occ_tb;
       tick();
       occ_if.stop = 0;
       select_tester(0, STOP_CYCLES + 40);
-      if (on_tst_fall - parked_rise < STOP_CYCLES * SYS_PERIOD)
+      if (on_tst_fall - parked_rise < STOP_CYCLES * sys_period)
         error($sformatf(
               "tester clock declared stopped %0t after its last edge", on_tst_fall - parked_rise));
       wait_on_sys(40);
@@ -984,7 +1002,7 @@ module occ_tb;
 
   // first clk_sys edge after a time
   function automatic int edge_after(input realtime t);
-    return int'((longint'(t) - SYS_LOW) / SYS_PERIOD) + 1;
+    return int'((longint'(t) - sys_low) / sys_period) + 1;
   endfunction
 
   // Switch to clk_sys at the end of an ATE session, from the edge a that samples ate_sel_tst low
@@ -1221,11 +1239,11 @@ module occ_tb;
       repeat ($urandom_range(2, 20)) tick();
       hold = $urandom_range(1, 8);
       lag  = $urandom_range(0, hold + 4);
-      #($urandom_range(SYS_PERIOD - 2));
+      #($urandom_range(sys_period - 2));
       fork
         begin
           rst_tst_n = 0;
-          #(hold * SYS_PERIOD);
+          #(hold * sys_period);
           rst_tst_n = 1;
         end
         begin
@@ -1351,7 +1369,7 @@ module occ_tb;
         begin
           if (stop_at >= 0) begin
             repeat (stop_at) tick();
-            #($urandom_range(SYS_PERIOD - 2));
+            #($urandom_range(sys_period - 2));
             tester_running = 0;
           end
         end
@@ -1363,7 +1381,7 @@ module occ_tb;
 
       // the clock stopped in the switch when its last rise comes before sys_edge
       #(4 * tester_half);
-      stopped   = last_tester_rise < SYS_LOW + realtime'(sys_edge) * SYS_PERIOD;
+      stopped   = last_tester_rise < sys_low + realtime'(sys_edge) * sys_period;
       last_edge = edge_after(last_tester_rise);
       tick();
       name = $sformatf(
@@ -2015,6 +2033,7 @@ module occ_tb;
 
   initial begin
     int unsigned seed;
+    string base_name;
     errors = 0;
     compare_enable = 0;
     tester_running = 0;
@@ -2039,10 +2058,11 @@ module occ_tb;
     blocked_fall = 0;
     train_busy_until = -1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "functional";
+    base_name = test_of(test_name);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
-    tester_offset = 2000 + $urandom_range(SYS_PERIOD - 4000) + SYS_PERIOD * $urandom_range(1);
+    tester_offset = 2000 + $urandom_range(sys_period - 4000) + sys_period * $urandom_range(1);
     ctrl_if.cfg = '0;
     ctrl_if.cfg.session = CFG_SESSION_RESET;
     ctrl_if.cfg.capture = CFG_CAPTURE_RESET;
@@ -2057,7 +2077,7 @@ module occ_tb;
     repeat (3) tick();
     compare_enable = 1;
 
-    case (test_name)
+    case (base_name)
       "functional": test_functional();
       "shift": test_shift();
       "capture_together": test_capture(0);
@@ -2113,11 +2133,12 @@ module occ_tb;
           compared_fall_pulses[3],
           phase_rounds
       );
-    if (test_name.substr(0, 5) == "phase_" && test_name != "phase_interlock" && phase_rounds == 0)
+    if (test_name.substr(0, 5) == "phase_" && base_name != "phase_interlock" && phase_rounds == 0)
       error("no staggered-shift round run");
+    $display("clk_sys high for %0d ps and low for %0d ps", sys_high, sys_low);
     if (mux_gap_min >= 0)
       $display("smallest gap between the two clocks in the mux: %0t ps", mux_gap_min);
-    if (mux_gap_min >= 0 && mux_gap_min < 2 * SYS_PERIOD)
+    if (mux_gap_min >= 0 && mux_gap_min < 2 * sys_period)
       error("less than two clk_sys periods between the two clocks in the mux");
     foreach (stat_count[name])
     $display(
@@ -2129,7 +2150,7 @@ module occ_tb;
   end
 
   initial begin
-    #(longint'(SYS_PERIOD) * 400000);
+    #(longint'(sys_period) * 400000);
     $display("error: cycle watchdog");
     $display("FAIL %s (cycle watchdog)", test_name);
     $finish;
