@@ -10,7 +10,8 @@ and constraints, before its design work, and added L1 to L5. A review of the
 launch-on-shift, staggered-shift and test-point work as landed, and of a CI run
 of it, added L6 to L10. L11 was raised in the design of the shared generator, L12 and L13 in that of
 memory BIST. A review of the memory BIST RTL as landed, of its synthesis and of
-its gate-level run added L14 to L16.
+its gate-level run added L14 to L16. Running the block at its ports against the
+specification, and reading its constraints, added L17 to L20.
 The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
@@ -597,3 +598,47 @@ each failing case, its severity, the fix and the test or run that covers it.
        MBIST_STATUS0 to MBIST_STATUS2 and each memory's operation counts with
        the model. The unknown checks take declared nets only.
      - make gl (gl_mbist).
+   * - L17
+     - clk_sys at the specified 15,625 ps, high 7,813 ps and low 7,812 ps,
+       stopped the run in wtn_occ_inv_chk within the first microsecond,
+       because every dom_clk level was held to half the rise-to-rise time
+       (7,812.5 ps) in floating point. No test ran the specified period.
+     - low
+     - Each dom_clk level is held to the clk_sys level in which it starts,
+       both measured in whole time steps, and the gap between a rising-phase
+       and a falling-phase pulse to the whole measured period.
+     - make test-unit-occ (the _64mhz tests), make test-top (run_slice_64mhz).
+   * - L18
+     - An ABORT whose x0 fell one or two edges after the last unload of an
+       interval in a diagnostic session stopped the run in wtn_gold_chk. The
+       cancel cleared the interval record's ready flag while that interval's
+       compare was still in the MISR pipeline, and its consume came with the
+       flag low. wtn_gold ignores that consume, and the compare uses the held
+       record, so the design was right.
+     - low
+     - The checker allows one such consume in the two cycles after a cancel
+       that found a record ready, and none once a new stream starts.
+     - make test-top (diag_abort_unload).
+   * - L19
+     - After a power-up with tck stopped, the tck-side copy of COMP_STATUS
+       took a word the system domain never sent. The request synchronizer and
+       request_seen kept their power-up values through the reset, and
+       tap_reset falls at the first tck edge, so a request level that powered
+       up set was taken at the second.
+     - medium
+     - Where the destination clock can stop through its reset (the
+       COMP_STATUS copy and the network answers), a take waits until the
+       synchronizer and request_seen hold levels sampled since that reset.
+       The checker's own flags are cleared while the destination settles.
+     - make test-unit-tap (status_power_up), make test-unit-sync
+       (dst_stopped_reset), make formal (wtn_fv_sync_handshake:stopped_dst).
+   * - L20
+     - tdo and tdo_en were given output delays against the falling tck edge.
+       STA then timed a falling-to-falling path of a whole period, where the
+       receiving device samples TDO on the rising edge half a period after
+       the launch.
+     - medium
+     - The output delays refer to the rising tck edge, with the 30 % share
+       of the period kept.
+     - make synth and make pnr (tdo setup slack 11.59 ns slow and 12.11 ns
+       fast after routing, against the rising edge).

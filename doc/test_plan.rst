@@ -103,7 +103,10 @@ wtn_occ           make test-unit-occ          Pulses per group, phases, trains, 
                                               (phase_stop), a system reset at the same places
                                               (phase_reset), PHASE written while idle
                                               (phase_change), and random cycles outside the
-                                              sequencer's contract (phase_interlock).
+                                              sequencer's contract (phase_interlock). Each
+                                              test runs again as <test>_64mhz with clk_sys
+                                              at 15,625 ps, high for 7,813 ps and low for
+                                              7,812 ps, where the others use 15,624 ps.
 wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl against the edge-exact
                                               timeline, PREDICT, refusals, aborts, Q-Channel.
                                               Launch-on-shift: windows and PREDICT at C 1 and
@@ -161,7 +164,15 @@ handshake         make test-unit-sync         Traffic, source reset at every off
                                               (pulse_after_reset), source resets with dst_clk
                                               parked (pulse_reset_parked), random resets of
                                               either side with events in flight
-                                              (pulse_reset_traffic).
+                                              (pulse_reset_traffic). A clk_sys to tck copy
+                                              whose destination clock stops through its
+                                              reset, from power-up values that take a word at
+                                              the second edge without settling and at random
+                                              points of the traffic, and resets of one to
+                                              three edges with the clock running: only words
+                                              accepted since the reset are delivered, in
+                                              order, the first within 16 edges
+                                              (dst_stopped_reset).
 wtn_ate           make test-unit-ate          Framer, PRPG controls and compactor against an
                                               independent model of the framing equations: start
                                               code, shift pulse edges, mask modes, capture
@@ -186,6 +197,16 @@ wtn_tap           make test-unit-tap          TAP states, IDCODE, BYPASS, COMP_C
                                               segments (trst_static). CFG_TP and ATE_TP in
                                               segment 3 and DIAG_OBS in segment 2, locked while
                                               busy, refused in the other segments (net_tp).
+                                              trst_n with the system reset at power-up, and
+                                              later with or without it, while tck is parked
+                                              at a random point of the status refresh or of a
+                                              network answer, then tck started 2 to 40 clk_sys
+                                              cycles after the release with tms low at its
+                                              first edge: the tck copy of COMP_STATUS holds
+                                              only values offered since the reset, no network
+                                              answer is taken, the first COMP_CFG capture
+                                              after an instruction scan is the current value
+                                              (status_power_up).
 wtn_mbist         make test-unit-mbist        The engine alone against cases of the memory
                                               BIST model: the bus sampled at every clock edge
                                               of every memory, each change of each line checked
@@ -231,6 +252,8 @@ Test               Checks
 =================  ==============================================================
 run_slice          RUN_SLICE of slice 7 at 256 x 150: PASS, port count, CYCLES,
                    PREDICT and the model's PREDICT equal, MISR equal to the model.
+run_slice_64mhz    The run_slice checks with clk_sys at 15,625 ps, high for
+                   7,813 ps and low for 7,812 ps, both measured by the test.
 slice_defects      A stuck-at and a slow-to-rise defect forced into the core
                    under test: FAIL, fault_det within 8 cycles of the last unload.
 x_bound            The same session with different X-source seeds gives one
@@ -291,6 +314,19 @@ diag_control       Commands and configuration writes refused while the rerun is
                    DIAG_DATA read in the first cycle after it.
 diag_buffer        DIAG_DATA refused while a session runs, every row against the
                    model with one wait state, rows 150 and 255, reads after CLEAR.
+diag_abort_unload  ABORT in the diagnostic session of slice 5 (32 x 10, stuck-at
+                   defect failing interval 0) completing from two edges before to
+                   one edge after the last unload of interval 0 and of interval
+                   1, so that x0 falls from that unload to the end of its compare.
+                   The exit timeline, CYCLES and PREDICT, isolation release
+                   within 24 cycles, STATUS.ABORTED, FAIL_MAP and FAULT of the
+                   failing session, no ERR, and DIAG INVALID with the model's
+                   VALID, INTERVAL and PATTERN when the unload of the failing
+                   interval came before x0. The bound wtn_gold_chk runs
+                   throughout.
+diag_short_buffer  The same pair of sessions undisturbed, every buffer row
+                   against the model. Known to fail, see Watton-LBIST, Known
+                   issues.
 watchdog           The sequencer's shift counter held by a testbench force in
                    window 0: the watchdog exit starts at PREDICT + 3, ERR =
                    WATCHDOG, FAULT.INF, then the abort-path exit edge by edge.
@@ -1054,6 +1090,17 @@ wtn_fv_sync_handshake  Cover: a word accepted after the      As async_reset_slow
 cover_dst_reset        destination has been in reset for 8
                        source edges is delivered after that
                        reset.
+wtn_fv_sync_handshake  As async_reset, with the              dst_clk 1 to 4 times slower,       proved
+stopped_dst            destination's flops at any power-up   stopped for any time while its
+                       value and its power-up reset sampled  reset is asserted. Synchronous
+                       at one edge.                          source reset of any length,
+                                                             rising only within a destination
+                                                             reset. src_in_reset_dst low, as
+                                                             in the status and answer copies.
+wtn_fv_sync_handshake  Cover: a word delivered after a       As stopped_dst, 60 steps           reached
+cover_stopped_dst      destination reset through which
+                       dst_clk stopped for 8 source edges,
+                       and the cover of cover_dst_reset.
 wtn_fv_clk_mux fast    The two gate latches never hold an    clk_sys half period 2 steps,       proved
                        open enable together, no output       clk_tst half period 4 steps
                        phase is shorter than a clk_sys half  (32 MHz) or parked low. Tester

@@ -211,6 +211,7 @@ PHASE_REFUSED_CASES="$(case_list phase_refused $(find dv/tests/cases -name 'refu
 # name, seed and plusargs of every test
 TESTS=(
   "run_slice 1 $SLICE_CASE"
+  "run_slice_64mhz 127 $SLICE_CASE +sys_high=7813 +sys_low=7812"
   "slice_defects 2 $SLICE_CASE"
   "x_bound 3"
   "keyon 4 $KEYON_CASE"
@@ -273,6 +274,8 @@ TESTS=(
   "diag_otp 28 $DIAG_OTP_CASE"
   "diag_control 29 $DIAG_SMALL_CASE"
   "diag_buffer 30 $DIAG_SMALL_CASE"
+  "diag_abort_unload 126 $(case_arg case diag_abort_unload)"
+  "diag_short_buffer 129 $(case_arg case diag_abort_unload)"
   "watchdog 31"
   "net_sibs 60"
   "net_access 61 $SLICE_CASE"

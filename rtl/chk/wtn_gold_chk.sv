@@ -49,6 +49,8 @@ module wtn_gold_chk
 
   localparam logic [1:0] JOB_SEED = 2'd0;
   localparam logic [1:0] JOB_FINAL = 2'd1;
+  localparam int unsigned LATE_CONSUME_CYCLES = 2;
+  localparam int unsigned LATE_W = $clog2(LATE_CONSUME_CYCLES + 1);
 
   logic [31:0] set_words;
   logic [31:0] seed_words;
@@ -67,6 +69,7 @@ module wtn_gold_chk
   logic primed_after_set;
   logic interval_after_set;
   logic [31:0] primed_count;
+  logic [LATE_W-1:0] late_consume_left;
 
   // apb4 master protocol
   a_penable_in_transfer :
@@ -169,9 +172,26 @@ module wtn_gold_chk
       rec_obs_mask
   ));
 
+  // An x0 one or two edges after the last unload of an interval cancels the records while that
+  // interval's compare is still in the misr pipeline, so its consume comes with int_ready low and
+  // wtn_gold ignores it. One such consume is allowed in the two cycles after a cancel that found
+  // a record ready, and none once a new stream starts.
+  always_ff @(posedge clk) begin
+    if (rst || int_start) begin
+      late_consume_left <= '0;
+    end else if (cancel && int_ready && !int_consume) begin
+      late_consume_left <= LATE_W'(LATE_CONSUME_CYCLES);
+    end else if (int_consume) begin
+      late_consume_left <= '0;
+    end else if (late_consume_left != '0) begin
+      late_consume_left <= late_consume_left - 1'b1;
+    end
+  end
+
   // interval buffer
   a_int_consume_when_ready :
-  assert property (@(posedge clk) disable iff (rst) int_consume |-> int_ready);
+  assert property (@(posedge clk) disable iff (rst)
+      int_consume |-> int_ready || late_consume_left != '0);
 
   a_int_head_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -263,6 +283,8 @@ module wtn_gold_chk
   cover property (@(posedge clk) disable iff (rst) $rose(otp_open));
   c_tp_record :
   cover property (@(posedge clk) disable iff (rst) tp_enable && $rose(rec_ready) && !rec_error);
+  c_late_consume :
+  cover property (@(posedge clk) disable iff (rst) int_consume && !int_ready);
 
 endmodule
 

@@ -563,3 +563,102 @@
     model_diag = '0;
     check_buffer(DIAG_ROWS, DIAG_ROWS, "buffer after CLEAR");
   endtask
+
+  // VALID, INTERVAL and PATTERN of DIAG
+  localparam logic [31:0] DIAG_LOCATED = 32'h00FF_FF01;
+
+  // an ABORT of the diagnostic session of slice 5 that completes at edge target of it
+  task automatic diag_abort_at(input session_cfg_t cfg, input longint target, input string what);
+    logic error;
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint a;
+    longint x0;
+    longint release_edge;
+    failing_session(cfg, OP_RUN_SLICE, 5, 1, {what, ", failing session"});
+    release_failing();
+    diag_running(cfg, 5, {what, ", diagnostic session"});
+    wait_edge(u_mon.edge0 + target - 4);
+    u_apb.transfer(1'b1, A_CMD, cmd_word(OP_ABORT, 0), 4'hF, 0, value, error);
+    check(!error, {what, ": ABORT refused"});
+    a = longint'(u_apb.done_edge) - longint'(u_mon.edge0);
+    check_eq(a, target, {what, ": ABORT write completes at the planned edge"});
+    x0 = a + 2;
+
+    // exit, release and the abort limit
+    diag_ended(cfg, x0, what);
+    release_edge = u_mon.find(u_mon.T_ISO, 1'b0, u_mon.edge0 + 3) - longint'(u_mon.edge0);
+    $display("%s: x0 %0d, isolation released %0d cycles after the write", what, x0, release_edge - a);
+    check(release_edge - a <= ABORT_LIMIT, {what, ": isolation release within 24 cycles"});
+
+    // an interval whose last unload came before x0 counts as compared
+    expected = 32'h4 | (32'(5) << 3);
+    if (model_diag[0] && interval_end(cfg, model_diag[13:8]) < x0) expected |= model_diag & DIAG_LOCATED;
+    reg_read(A_DIAG, value);
+    $display("%s: DIAG 0x%08h, expected 0x%08h", what, value, expected);
+    check_eq(value, expected, {what, ": DIAG"});
+    reg_read(A_STATUS, value);
+    check(value[ST_ABORTED], {what, ": STATUS.ABORTED"});
+    reg_read(A_FAIL_MAP, value);
+    check_eq(value, model_fail_map, {what, ": FAIL_MAP of the failing session vs model"});
+    expect_fault(2'b01, what);
+    expect_err(ERR_NONE, what);
+    expect_irq_err(0, what);
+    reg_write(A_CMD, cmd_word(OP_CLEAR, 0));
+  endtask
+
+  // slice 5 of the diag_abort_unload case, 32 x 10
+  function automatic session_cfg_t short_diag_cfg();
+    session_cfg_t cfg;
+    cfg = diag_cfg();
+    cfg.pats = 32;
+    cfg.chain_len = 10;
+    cfg.otp_retries = 0;
+    cfg.pready_timeout = 1;
+    return cfg;
+  endfunction
+
+  // ABORT with x0 from the last unload of interval 0 and of the last interval to their compare
+  task automatic t_diag_abort_unload();
+    session_cfg_t cfg;
+    bit ok;
+    int unsigned intervals[2];
+    longint target;
+    cfg = short_diag_cfg();
+    start_test(cfg);
+    diag_case("case", cfg, ok);
+    if (!ok) return;
+    check(model_diag[0] && model_diag[13:8] == 0, "model locates interval 0");
+
+    // a PREADY_TIMEOUT of 1 with no retry needs an OTP without wait states
+    u_otp.seed(1, 0);
+
+    defect_hits = 0;
+    defect_stuck = 1;
+    intervals = '{0, cfg.pats / 16 - 1};
+    foreach (intervals[n]) begin
+      for (longint offset = -2; offset <= 1; offset++) begin
+        target = interval_end(cfg, intervals[n]) + offset;
+        diag_abort_at(cfg, target, $sformatf("interval %0d, abort at edge %0d", intervals[n], target));
+      end
+    end
+    defect_stuck = 0;
+    $display("defect changed %0d captured values", defect_hits);
+    check(defect_hits > 0, "defect excited");
+  endtask
+
+  // the same pair of sessions undisturbed, buffer included
+  task automatic t_diag_short_buffer();
+    session_cfg_t cfg;
+    bit ok;
+    cfg = short_diag_cfg();
+    start_test(cfg);
+    diag_case("case", cfg, ok);
+    if (!ok) return;
+    u_otp.seed(1, 0);
+    defect_hits = 0;
+    defect_stuck = 1;
+    diag_cycle(cfg, OP_RUN_SLICE, 5, 1, 5, "32 x 10");
+    defect_stuck = 0;
+    check(defect_hits > 0, "defect excited");
+  endtask

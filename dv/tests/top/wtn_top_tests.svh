@@ -118,6 +118,7 @@
   end
 
   `WTN_TEST(run_slice, t_run_slice())
+  `WTN_TEST(run_slice_64mhz, t_run_slice_64mhz())
   `WTN_TEST(slice_defects, t_slice_defects())
   `WTN_TEST(x_bound, t_x_bound())
   `WTN_TEST(keyon, t_keyon())
@@ -148,6 +149,8 @@
   `WTN_TEST(diag_otp, t_diag_otp())
   `WTN_TEST(diag_control, t_diag_control())
   `WTN_TEST(diag_buffer, t_diag_buffer())
+  `WTN_TEST(diag_abort_unload, t_diag_abort_unload())
+  `WTN_TEST(diag_short_buffer, t_diag_short_buffer())
   `WTN_TEST(watchdog, t_watchdog())
   `WTN_TEST(tap_idcode_bypass, t_tap_idcode_bypass())
   `WTN_TEST(tap_comp_status, t_tap_comp_status())
