@@ -60,16 +60,18 @@ written by hand. The specification is doc/interface.rst.
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
 | Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
 | PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
-| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, synthesis, gate level; layout open (one antenna violation, see Known issues) |
+| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, gate level, layout |
 
 Every feature of the requirements, release 1.0's and the five of the second
 release, is built and tested at the top level, and the top-level tests meet
 every limit of the specification with memory BIST on. make lint, elab, test,
-coverage, formal and mutants pass in CI, and make synth and make gl pass on
-this commit's RTL. This commit is not called the second release, because make
-pnr fails one of its checks: after two attempts the layout routes every net
-with no router DRC violation and meets setup and hold at both corners, but one
-antenna violation is left (see Synthesis and layout and Known issues).
+coverage, formal and mutants pass in CI, and make synth, make pnr and make gl
+pass on this commit's RTL. This commit is still not called the second release,
+because three defects found in this work remain open (see Known issues): one
+capture-buffer word differs from the model in the new test diag_short_buffer,
+with clk_tst stopped through its reset the tester-side reset reaches the ATE
+framer only from the third clk_tst edge, and a system reset alone can put a
+COMP_STATUS word from before it into the tck copy.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -278,12 +280,17 @@ None of these targets is part of CI.
 
 | Figure (make synth) | Shared-PRPG RTL | Memory BIST RTL as first landed | This commit's RTL |
 |---|---|---|---|
-| Cells after synthesis, RAM macros included | 37,693 | 86,617 | 51,832 |
-| Buffers, share of the cells | 9,561 (25.4 %) | 44,719 (51.6 %) | 13,210 (25.5 %) |
-| Flops | 4,961 | 6,479 | 6,137 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 | 1,003,012 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns | 3.44 / 14.79 / 29.86 ns |
-| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns | 8.76 / 5.18 / 20.72 ns |
+| Cells after synthesis, RAM macros included | 37,693 | 86,617 | 51,591 |
+| Buffers, share of the cells | 9,561 (25.4 %) | 44,719 (51.6 %) | 13,206 (25.6 %) |
+| Flops | 4,961 | 6,479 | 6,139 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 | 1,000,676 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns | 3.54 / 14.79 / 12.23 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns | 8.90 / 5.18 / 20.92 ns |
+
+The tck figure of this commit's RTL is the tdo path, launched at the falling
+tck edge and now timed to the rising edge that captures it, 31.25 ns less the
+18.75 ns output delay. The earlier columns timed tdo and tdo_en against the
+falling edge a whole period later.
 
 The buffers of the memory BIST RTL came from the wire-load model, not from its
 logic. The kit's Liberty file picks abc's wire-load model by the area of the
@@ -337,14 +344,14 @@ unparsed statement, a missing netlist or a netlist without flops also fails it.
 | Figure (syn/check_clocks.py) | Memory BIST RTL as first landed | This commit's RTL |
 |---|---|---|
 | Clock nets | 21 | 25 |
-| Clock pins driven straight by a clock port or clock cell | 6,014 | 6,150 |
+| Clock pins driven straight by a clock port or clock cell | 6,014 | 6,152 |
 | Faults | 491 | 0 |
 
 The 491 faults were the 247 falling-edge clk_sys flops behind an inverter that
 abc mapped, 232 mux-clock pins behind abc's OR and buffers, three falling-edge
 flops of tck and clk_tst behind abc inverters, four dom_clk buffers from
 insbuf and five clock nets that entered abc cells. This commit's 6,150 clock
-pins are 6,137 flops, 10 clock gates and 3 A_CLK pins.
+pins are 6,139 flops, 10 clock gates and 3 A_CLK pins.
 
 make gl runs the synthesized netlist in Icarus, started from X, with the
 kit's functional RAM model, and checks every control output for unknown values
@@ -369,13 +376,15 @@ clk_tst running and parked. dom_so and dom_mb_rdata, the boundaries that the
 design does not own, reach the netlist 50 ps after the clock edge that drives
 them, as the silicon's clock-to-output delay. On the netlist of this commit's
 RTL, from the synthesis of the layout run below, dv/gl/run_gl.sh gave 305
-passed, 0 failed and dv/unit/sync/pulse_x.sh 8 passed, 0 failed, in 34
-CPU-minutes together. The same bench built in Verilator on the RTL
-(dv/gl/run_gl.sh --rtl) gives 304 passed, 0 failed, one check fewer because a
-two-valued run cannot start unknown, and a trace of the MISR, the PRPG state,
-the scan-in and scan-out registers, the falling-edge samples and the group
-enables and dom_clk after every clk_sys edge (TRACE=1, dv/gl/gl_compare.py)
-is equal in the two runs.
+passed, 0 failed and dv/unit/sync/pulse_x.sh 8 passed, 0 failed. make gl took
+92 CPU-minutes in a new build folder, the core under test's netlists and the
+model cases included, beside the layout. On the memory BIST RTL the same bench
+built in Verilator on the RTL (dv/gl/run_gl.sh --rtl) gave 304 passed, 0
+failed, one check fewer because a two-valued run cannot start unknown, and a
+trace of the MISR, the PRPG state, the scan-in and scan-out registers, the
+falling-edge samples and the group enables and dom_clk after every clk_sys edge
+(TRACE=1, dv/gl/gl_compare.py) was equal in the two runs. Neither was run again
+on this commit's RTL.
 
 The memory BIST RTL as first landed gave 208 passed and 9 failed. Traces of
 that netlist against the RTL found one cause for the nine. The enable flop of
@@ -398,26 +407,23 @@ then known throughout. The memory BIST sessions added since failed on the old
 netlist too, by the same early pulse on memory 2's group.
 
 make pnr on this commit's RTL and syn/config.mk, on the 1,740 x 1,360.82 um
-die, routed every net with no router DRC violation and met setup, hold,
-recovery and removal at both corners, but syn/check_pnr.py failed it on one
-antenna violation: net ctrl_if.mbist_status2[24] at pin B2 of an
-sg13g2_a22oi_1 in the register read logic, with a cumulative Metal2
-area ratio of 228 against the rule's 200. The flow's five rounds of diode
-repair after detailed routing did not clear it. A second attempt started again
-from the clock tree with the antenna repair after global routing at a 50 % in
-place of a 30 % ratio margin (syn/post_grt.tcl), and ended with the same single violation on the same net and the same slack
-figures. The
-committed syn/post_grt.tcl keeps the 30 % of the first attempt. The miss
-stands as a known issue. The design area of the first attempt is 1,175,394 um2
-(53 % of the core), and it took 78 minutes on 4 cores beside other runs.
+die, passed syn/check_pnr.py in one run: every net routed, no router DRC or
+antenna violation, and setup, hold, recovery and removal met at both corners.
+It took 101 minutes on 4 cores beside the gate-level run, and the design area
+is 1,174,059 um2 (53 % of the core). The memory BIST RTL before the tck
+handshake change had left one antenna violation after two attempts on the same
+die and flow settings (net ctrl_if.mbist_status2[24], cumulative Metal2 area
+ratio 228 against 200), so the clean result here comes from a changed netlist
+and placement, not from a changed antenna setting. tdo and tdo_en are timed
+from the falling tck edge to the next rising one (tck setup slack below).
 
 | Figure (make pnr, this commit's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
 |---|---|---|---|---|---|---|
-| Setup slack, ns | 2.82 / 4.85 | 14.97 / 15.36 | 29.66 / 30.59 | 3.13 / 8.05 | 0.73 / 3.69 | 16.87 / 19.85 |
-| Hold slack, ns | 0.16 / 0.05 | 0.49 / 0.21 | 0.47 / 0.20 | 1.62 / 0.16 | 5.45 / 0.74 | 1.62 / 0.66 |
+| Setup slack, ns | 2.24 / 4.57 | 14.98 / 15.36 | 11.59 / 12.11 | 3.17 / 8.16 | 1.08 / 3.49 | 17.47 / 20.10 |
+| Hold slack, ns | 0.31 / 0.16 | 0.40 / 0.15 | 0.43 / 0.18 | 1.62 / 0.28 | 4.90 / 0.27 | 1.27 / 0.37 |
 
-Recovery and removal slack are 5.69 and 0.79 ns at the slow corner, 6.02 and
-0.39 ns at the fast one. The die is 69 rows of 3.78 um taller than the 1,100 um
+Recovery and removal slack are 5.17 and 0.74 ns at the slow corner, 5.80 and
+0.30 ns at the fast one. The die is 69 rows of 3.78 um taller than the 1,100 um
 die on which the block without memory BIST routed, which gives the cells about
 the share of the free core that they had there. The 1,100 um die itself was
 not tried with this RTL. The memory BIST RTL as first landed, with 86,617
@@ -447,7 +453,12 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, and make pnr meets hold at both corners. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
-- make pnr on this commit's RTL fails syn/check_pnr.py on one antenna violation, after two attempts: net ctrl_if.mbist_status2[24] at pin B2 of an sg13g2_a22oi_1 of the register read logic, cumulative Metal2 area ratio 228 against 200. Every net is routed, there is no router DRC violation, and setup, hold, recovery and removal are met at both corners (smallest setup 0.73 ns on clk_mux_sys_fall at the slow corner, smallest hold 0.05 ns on clk_sys at the fast corner). The flow's diode repair after detailed routing did not clear it in five rounds, nor did a 50 % ratio margin in the repair after global routing. The die is 1,740 x 1,360.82 um, not the 1,100 um of the block without memory BIST, which was not tried with this RTL.
+- diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. Whether the design or the model is wrong has not been found. Until it is, a capture-buffer unload at a short chain length may hold a wrong bit.
+- With clk_tst stopped through rst_tst_n and started after its release, the tester-side reset of wtn_ate (u_rst_tst, and u_sys_reset_sync for the system reset) takes its value at the first two clk_tst edges from power-up, because wtn_rst_sync catches the reset in its asynchronous flops but passes it on through plain stages. In a throwaway bench of wtn_ate alone over 200 random power-up states, framer_rst was low at the first edge in 34, and the framer raised done in one state and overrun in another, each reaching the sequencer as a clk_sys pulse. An ATE session entered before the tester first starts clk_tst can therefore end at once as an overrun in a small share of power-ups. Not mended here: the fix changes the reset synchronizer's timing, which needs its own tests and another layout.
+- A system reset alone, with tck running, can cut a COMP_STATUS word in flight that the tck side still takes, and the source can then accept a new word before it sees busy. The old word's acknowledge answers the new one, so a COMP_STATUS value from before the reset reaches the tck copy and the next one is lost until the following refresh. The network answer crossing has the same structure, but the network ignores such an answer because its request is no longer pending. The proof wtn_fv_sync_handshake:stopped_dst therefore assumes that the source reset rises only while the destination reset is high, and fails without that assumption, as the earlier RTL does. Found by the proof, present before the tck handshake change, not mended.
+- wtn_sync_handshake's settling register: a fault that makes it one stage short is caught only by the proof stopped_dst, because the source's request flop must power up set and still be high at the first tck edge, which no simulation bench reaches. A fault that sets SRC_ASYNC_RESET on the two clk_sys-to-tck crossings survived the sync and tap benches; its lines predate the mutant draw of this change, so it has no row.
+- Every top-level test except run_slice_64mhz runs clk_sys at 15,624 ps, 1 ps short of 64 MHz. In the top-level bench only the LBIST pulse rules follow the measured clk_sys levels; the ATE phase checks and the memory test bus rules still assume two equal levels. The committed 64 MHz tests run only the high level 1 ps longer than the low one.
+- The tap bench's status_power_up seeds (50 to 53, 56, 61, 64 and 81) were picked so that four of them reach the powered-up request in the first round (about one power-up state in eight does). Like the trst_static seeds below, the draws move when the bench's code changes.
 - Synthesis: abc reads a copy of the typical library held at the 50k wire-load model, the bin of the block before memory BIST, where the kit's file would pick the 100k model for this logic area. That is a modelling choice: even 50k gives about three times the platform's signal wire capacitance, and the layout stages time and repair against extracted wiring on the kit's own slow and fast files.
 - Memory BIST, testbench: the coefficient memory's collar and fault hooks are compiled for simulation only (WTN_TB_MEM), so the core under test that kyupy simulates, make test-cut and make faultcov are unchanged and do not see the collar. Faults whose first failure depends on the memory's contents are injected only into testbench memories filled with a known word.
 - Memory BIST, checks: the limit of 8 edges from a failing compare is checked on fault_det at the port. The read-stage hold fault is not found by the one-slice sessions that carry it, as the model says, so its one-slice detection is not exercised. The KEYON address-line runs on the 4,096-word memory use CFG_MBIST.STOP_ON_FAIL to keep their CPU time low.
