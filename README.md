@@ -67,11 +67,11 @@ release, is built and tested at the top level, and the top-level tests meet
 every limit of the specification with memory BIST on. make lint, elab, test,
 coverage, formal and mutants pass in CI, and make synth, make pnr and make gl
 pass on this commit's RTL. This commit is still not called the second release,
-because three defects found in this work remain open (see Known issues): one
-capture-buffer word differs from the model in the new test diag_short_buffer,
-with clk_tst stopped through its reset the tester-side reset reaches the ATE
-framer only from the third clk_tst edge, and a system reset alone can put a
-COMP_STATUS word from before it into the tck copy.
+because two defects found in this work remain open (see Known issues): with
+clk_tst stopped through its reset the tester-side reset reaches the ATE framer
+only from the third clk_tst edge, and a system reset alone can put a
+COMP_STATUS word from before it into the tck copy. The new test
+diag_short_buffer fails through a fault of the testbench's defect model.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
 ## Layout
@@ -453,7 +453,7 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, and make pnr meets hold at both corners. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
-- diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. Whether the design or the model is wrong has not been found. Until it is, a capture-buffer unload at a short chain length may hold a wrong bit.
+- diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. The cause is the testbench: its stuck-at defect is forced whenever group 1 is clocked with scan enable low, also in functional operation between sessions, and below chain length 150 the state it leaves reaches the diagnostic unload, where the model starts the rerun from reset. On a copy of the testbench with the force limited to test mode the test passed. The bench is not changed yet, because the tests that pass with the defect would change too, and constrained-random diagnostic cases with a short chain and a defect can meet the same difference.
 - With clk_tst stopped through rst_tst_n and started after its release, the tester-side reset of wtn_ate (u_rst_tst, and u_sys_reset_sync for the system reset) takes its value at the first two clk_tst edges from power-up, because wtn_rst_sync catches the reset in its asynchronous flops but passes it on through plain stages. In a throwaway bench of wtn_ate alone over 200 random power-up states, framer_rst was low at the first edge in 34, and the framer raised done in one state and overrun in another, each reaching the sequencer as a clk_sys pulse. An ATE session entered before the tester first starts clk_tst can therefore end at once as an overrun in a small share of power-ups. Not mended here: the fix changes the reset synchronizer's timing, which needs its own tests and another layout.
 - A system reset alone, with tck running, can cut a COMP_STATUS word in flight that the tck side still takes, and the source can then accept a new word before it sees busy. The old word's acknowledge answers the new one, so a COMP_STATUS value from before the reset reaches the tck copy and the next one is lost until the following refresh. The network answer crossing has the same structure, but the network ignores such an answer because its request is no longer pending. The proof wtn_fv_sync_handshake:stopped_dst therefore assumes that the source reset rises only while the destination reset is high, and fails without that assumption, as the earlier RTL does. Found by the proof, present before the tck handshake change, not mended.
 - wtn_sync_handshake's settling register: a fault that makes it one stage short is caught only by the proof stopped_dst, because the source's request flop must power up set and still be high at the first tck edge, which no simulation bench reaches. A fault that sets SRC_ASYNC_RESET on the two clk_sys-to-tck crossings survived the sync and tap benches; its lines predate the mutant draw of this change, so it has no row.
