@@ -121,44 +121,33 @@ with a wall-clock backstop of three hours or more, and a stop by either is a
 failure with its own line. A hang is judged by the benches' cycle watchdogs.
 
 The specification's limit for a CI run is 150 CPU-minutes, so that it ends
-within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. Two
-clean-clone .ci/run runs of this commit's RTL and tests with an empty HOME,
-packages installed included, counted 1,004 passed, 0 failed each. On the idle
-8-core machine the run took 1,182 s of wall time (make ci 1,090 s) and 116.3
-CPU-minutes (104.9 user, 11.4 system). Under taskset on 2 cores, while a layout
-and a gate-level run used the other six, it took 3,699 s (make ci 3,620 s) and
-117.6 CPU-minutes (107.1 user, 10.5 system). Its CPU seconds per suite:
+within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. One
+clean-clone .ci/run run of this commit's tests with an empty HOME, packages
+installed included, counted 1,058 passed, 0 failed, with diag_short_buffer
+reported as a known failure. On the 8-core machine, idle but for the run, it
+took 2,226 s of wall time (make ci 2,061 s) and 221.5 CPU-minutes (208.4 user,
+13.1 system), over the limit (see Known issues). Its CPU seconds per suite:
 
-| Suite | 8 cores | 2 cores | Suite | 8 cores | 2 cores |
-|---|---|---|---|---|---|
-| mutants | 2,852 | 2,796 | test-unit-gold | 49 | 48 |
-| test-top | 2,632 | 2,745 | test-unit-occ | 43 | 42 |
-| formal | 424 | 451 | test-ate-model | 42 | 40 |
-| test-model | 241 | 260 | test-unit-diag | 35 | 35 |
-| test-cut | 133 | 135 | test-unit-sync | 34 | 33 |
-| test-unit-seq | 89 | 88 | test-unit-ate | 29 | 28 |
-| faultcov | 82 | 86 | test-unit-mbist | 28 | 27 |
-| test-unit-tap | 67 | 66 | test-regs | 23 | 23 |
-| test-unit-misr | 58 | 56 | coverage, elab, lint, test-mbist-model | 6, 4, 3, 2 | 7, 4, 3, 2 |
+| Suite | CPU s | Suite | CPU s |
+|---|---|---|---|
+| test-top | 5,273 | test-unit-tap | 124 |
+| mutants | 5,264 | test-unit-misr | 100 |
+| formal | 741 | test-ate-model | 89 |
+| test-model | 477 | test-unit-gold | 81 |
+| test-cut | 264 | test-unit-occ | 77 |
+| test-unit-seq | 164 | test-unit-sync | 66 |
+| faultcov | 163 | test-unit-diag | 61 |
+| test-unit-ate, test-unit-mbist | 50, 49 | test-regs, coverage, elab, test-mbist-model, lint | 41, 10, 7, 6, 5 |
 
-The mutant run took 2,842 s of CPU for its 209 rows on 8 cores, 510 s of it in
-the original builds, against 4,543 s for 206 rows in the memory BIST landing's
-run. Two build settings made the difference. The mutant builds of the
-top-level bench compile each generated C++ file on its own (OUTPUT_GROUPS=0 in
-scripts/mutants.py), so a mutant misses ccache only on the files that its
-module changed, where Verilator's joined files made nearly every top-level
-row compile 64 MB of C++ again (about 115 s of CPU a row before, about 29 s
-after). The seq bench keeps its loops of more than 8 passes as loops
-(--unroll-count 8), which took its Verilator run from 9.4 to 2.4 s and its C++
-from 8.3 to 4.7 MB, in the suite and in each of its 44 mutant rows. test-top
-ran 197 tests, 39 of them memory BIST tests, and its four new tests add about
-20 s of CPU.
-
-The memory BIST landing's clean-clone run, on the 8-core machine while a
-layout and a gate-level run shared it, took 151.1 CPU-minutes with 994 passed
-and 4 failed. The shared-PRPG commit's runs, on an idle machine: 8 cores 891
-passed, 0 failed, 1,099 s and 113.9 CPU-minutes; 2 cores 891 passed, 0 failed,
-3,364 s and 109.6 CPU-minutes.
+Every suite took 1.7 to 2.0 times the CPU time of the memory BIST closure's
+run of 1,004 tests (116.3 CPU-minutes on 8 cores, 117.6 on 2 cores under
+taskset), test-top 2,632 s and mutants 2,852 s there. The tests added since
+cost far less than that: the new top-level tests take a few seconds each, the
+33 new occ tests add under 10 s, and the 5 new mutant rows about 150 s. The
+same scaling in suites that did not change (test-model, test-cut, faultcov)
+points at the machine, but that was not measured on one machine side by side.
+test-top ran 200 tests. The mutant run took 5,252 s of CPU for its 214 rows,
+1,005 s of it in the original builds.
 
 Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
 0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
@@ -212,11 +201,11 @@ Every figure below was measured by the make target named with it.
 | System reset of 5 and of 1 cycle during a memory operation of a rising- and a falling-phase memory: bus at 0 from e1 + 2, a CFG_MBIST write set up in the first cycle after the reset, then a RUN_SLICE | bus 0, the write completes at r + 2, the session equals the model's | as specified | make test-top (mbist_reset_op) |
 | Memory BIST: no operation outside the shift pulses of the memory's group, at most one select, the bus 0 without a select, with the sequencer's strobes free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_mbist) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.4% (520 of 563) | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.8% (812 of 822) | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.4% (521 of 564) | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.8% (814 of 824) | at least 90% | make coverage |
 | Cover statements of the test plan hit | 65 of 65 | every one | make coverage |
-| Formal proofs and covers | 18 proved (17 unbounded, 1 bounded), 4 covers reached; 22 of 22 tasks passed in the clean-clone CI runs | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 197 killed, 10 proved equivalent (5 by abc pdr, 5 by the equiv passes of Yosys), 2 waived, of 209, in the clean-clone CI runs | every row killed or proved equivalent, at most two waived | make mutants |
+| Formal proofs and covers | 19 proved (18 unbounded, 1 bounded), 5 cover tasks reached; 24 of 24 tasks passed in the clean-clone CI run | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 202 killed, 10 proved equivalent (5 by abc pdr, 5 by the equiv passes of Yosys), 2 waived, of 214, in the clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -452,6 +441,7 @@ so the routed design is checked against the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
+- The clean-clone CI run of this commit took 221.5 CPU-minutes, over the specification's limit of 150. On 2 cores that is about 111 minutes of CPU-bound work, beyond the 100-minute aim and near the 120-minute landing bound. Every suite took 1.7 to 2.0 times its CPU time of the previous recorded run, not in proportion to the tests added, and the cause was not measured. The suites were not made cheaper in this change.
 - make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, and make pnr meets hold at both corners. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
 - diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. The cause is the testbench: its stuck-at defect is forced whenever group 1 is clocked with scan enable low, also in functional operation between sessions, and below chain length 150 the state it leaves reaches the diagnostic unload, where the model starts the rerun from reset. On a copy of the testbench with the force limited to test mode the test passed. The bench is not changed yet, because the tests that pass with the defect would change too, and constrained-random diagnostic cases with a short chain and a defect can meet the same difference.
 - With clk_tst stopped through rst_tst_n and started after its release, the tester-side reset of wtn_ate (u_rst_tst, and u_sys_reset_sync for the system reset) takes its value at the first two clk_tst edges from power-up, because wtn_rst_sync catches the reset in its asynchronous flops but passes it on through plain stages. In a throwaway bench of wtn_ate alone over 200 random power-up states, framer_rst was low at the first edge in 34, and the framer raised done in one state and overrun in another, each reaching the sequencer as a clk_sys pulse. An ATE session entered before the tester first starts clk_tst can therefore end at once as an overrun in a small share of power-ups. Not mended here: the fix changes the reset synchronizer's timing, which needs its own tests and another layout.
