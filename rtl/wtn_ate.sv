@@ -78,9 +78,12 @@ module wtn_ate
   assign cfg = ate_if.cfg;
 
   // tester-side resets
+  // Both rise at once, so the framer and the compactor take them at the first edge of a clock
+  // parked through the reset and never run from the state that they held before it.
   wtn_rst_sync #(
       .STAGES(2),
-      .CATCH_PULSES(1'b1)
+      .CATCH_PULSES(1'b1),
+      .ASSERT_AT_ONCE(1'b1)
   ) u_rst_tst (
       .clk     (clk_tst),
       .rst_n_in(rst_tst_n),
@@ -92,7 +95,8 @@ module wtn_ate
   // clk_sys cycle is not missed, and it acts once clk_tst runs.
   wtn_rst_sync #(
       .STAGES(2),
-      .CATCH_PULSES(1'b1)
+      .CATCH_PULSES(1'b1),
+      .ASSERT_AT_ONCE(1'b1)
   ) u_sys_reset_sync (
       .clk     (clk_tst),
       .rst_n_in(sys_running),
@@ -104,14 +108,16 @@ module wtn_ate
   assign framer_rst  = rst_tst | ended_tst | sys_reset_tst;
 
   // session events into clk_tst
-  // entered resets to 1, so a framer leaving its own reset in mid-session does not read a rise
+  // Not reset, so that entered_tst is current two edges after clk_tst starts, before the framer
+  // leaves a reset taken while clk_tst was parked. A reset leaves the framer armed, because a
+  // session that it interrupts has cleared ENTERED before the framer leaves the reset. Only the
+  // ended event makes the framer wait for ENTERED to be low.
   wtn_sync #(
       .WIDTH(1),
-      .STAGES(SYNC_STAGES),
-      .RESET_VALUE(1'b1)
+      .STAGES(SYNC_STAGES)
   ) u_entered_sync (
       .clk(clk_tst),
-      .rst(rst_tst),
+      .rst(1'b0),
       .d  (ate_if.entered),
       .q  (entered_tst)
   );
@@ -203,7 +209,7 @@ module wtn_ate
       state <= FRAME_IDLE;
       count <= '0;
       period <= '0;
-      entered_low <= 1'b0;
+      entered_low <= rst_tst | sys_reset_tst;
       tst_shift <= 1'b0;
       pulse_due <= 1'b0;
       last_due <= 1'b0;
