@@ -1002,9 +1002,10 @@ point of the switch, therefore leaves the switch complete no later than a + 12.
 The switch times are checked by make test-unit-occ (end_sweep). Edge x0 of the
 exit is the edge at which the switch is complete, and never earlier than a + 2
 for an end through the abort path, so an abort in a capture window, where
-dom_clk is already on clk_sys, has x0 = a + 2. An end sampled at edge a_w + 2
-or earlier cancels the window's train. No capture pulse follows, and dom_se, if
-still set, falls at x0. From x0 on the exit timeline of an LBIST session
+dom_clk is already on clk_sys, has x0 = a + 2. An end cancels the window's train
+when its edge a is a_w + 2 or earlier, or a_w + 1 or earlier for QACTIVE, so
+no capture pulse follows. From edge a, or a + 1 for QACTIVE, dom_se keeps its
+value until it falls at x0. From x0 on the exit timeline of an LBIST session
 applies, up to qreq_n rising at E = x0 + 11 + RESET_HOLD, so isolation is
 released no later than a + 23. CYCLES counts from edge 0 to E as in
 LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and the
