@@ -1264,12 +1264,11 @@ reset during the wait tears the word, which is then not delivered.
 
 A system reset also resets the ATE framer and the compactor.
 The system domain's synchronized reset is caught asynchronously in the tester
-domain and passed on through two clk_tst stages, so ate_so is 0 from the third
-clk_tst edge after edge e1 + 1, and with clk_tst parked from the third edge
-after it restarts.
-The framer leaves this reset at the fourth clk_tst edge after the system
-domain's synchronized reset ends, and is armed by the next ENTERED as after a
-tester reset. A system reset never reaches the framer as an 'ended' event or a
+domain and acts at once, so the framer and the compactor take it at the first
+clk_tst edge after edge e1 + 1, or at the first edge after clk_tst restarts when
+it was parked, and ate_so is 0 from that edge. The framer leaves this reset at
+the fourth clk_tst edge after the system domain's synchronized reset ends, and
+is armed by the next ENTERED as after a tester reset. A system reset never reaches the framer as an 'ended' event or a
 capture acknowledgment. Such an event on its way to the tester domain when the
 system reset comes may be lost.
 
@@ -1288,20 +1287,24 @@ drives ate_so to 0. It does not clear the PRPG, which the framer stops driving.
 The system domain sees the reset through a synchronizer and ends a running ATE
 session through the abort path. An LBIST session is not affected.
 
-Inside the tester domain the reset acts through a two-stage synchronizer on
-clk_tst, so ate_so is 0 from the third clk_tst edge that samples rst_tst_n low.
-The framer's flags toward the system domain (running, done, overrun and the
-capture request) are cleared at once, also with clk_tst stopped. After the
-reset the framer waits for ENTERED to be low before it can be armed again, so a
-start code sent while the interrupted session ends is ignored, and the next
-session is started as usual.
+Inside the tester domain the reset is caught asynchronously and acts at once,
+so the framer and the compactor take it at the first clk_tst edge after
+rst_tst_n falls, also when clk_tst was parked through the reset, and ate_so is 0
+from that edge. The framer's flags toward the system domain (running, done,
+overrun and the capture request) are cleared at once, also with clk_tst stopped.
+By the time the framer leaves the reset, the system domain has ended the
+interrupted session and cleared ENTERED, so a start code sent while that
+session ends is ignored. The next
+ENTERED arms the framer as usual, also for a session requested while clk_tst
+was parked.
 
 Like trst_n, every rst_tst_n pulse reaches the system domain, also one shorter
 than a clk_sys period, because the synchronizers of rst_tst_n in both domains
 catch it asynchronously and pass it on through two stages. A running ATE
-session then ends through the abort path. The synchronized copies are asserted
-for at least one cycle and released at the fourth edge of their clock after
-rst_tst_n rises, and the clk_tst copy changes only while clk_tst runs.
+session then ends through the abort path. The synchronized copies are released
+at the fourth edge of their clock after rst_tst_n rises. The clk_sys copy is
+asserted at a clk_sys edge for at least one cycle, and the clk_tst copy is
+asserted at once and released only while clk_tst runs.
 
 JTAG domain
 ^^^^^^^^^^^
