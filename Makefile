@@ -85,8 +85,10 @@ faultcov: $(CUT_PICKLE)
 
 test-unit: $(UNIT_TARGETS)
 
+# the occ bench with the rtl on a 1 ps unit, then on the usual 1 ns unit, each with its own
+# pass/fail line
 test-unit-occ:
-	dv/unit/run.sh occ
+	dv/unit/run.sh occ; status=$$?; dv/unit/run.sh occ_ns && exit $$status
 
 test-unit-seq:
 	dv/unit/run.sh seq

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Builds and runs one unit bench: dv/unit/run.sh UNIT [--build-only] [test ...]
-# Tests come from dv/unit/UNIT/tests.txt; failures listed in dv/known_issues.txt
-# are reported as known and do not fail the run. A test stopped by its CPU-time
-# limit or by the wall-clock backstop always fails.
+# Tests come from dv/unit/UNIT/tests.txt, those of occ_ns (the occ bench with the
+# rtl on a 1 ns unit) from dv/unit/occ/tests_ns.txt. Failures listed in
+# dv/known_issues.txt are reported as known and do not fail the run. A test stopped
+# by its CPU-time limit or by the wall-clock backstop always fails.
 set -u
 cd "$(dirname "$0")/../.."
 unit=$1
@@ -25,10 +26,24 @@ wall_limit=10800
 # bench sources and the checkers bound into it
 sources=("$rtl/wtn_pkg.sv" "$rtl/wtn_tables_pkg.sv" "$rtl"/wtn_*_if.sv dv/unit/wtn_unit_pkg.sv)
 cflags=()
+top=${unit}_tb
+tests=dv/unit/$unit/tests.txt
+timescale=1ps/1ps
 case $unit in
   occ)
     checkers=(wtn_occ_chk wtn_occ_inv_chk wtn_sync_chk)
     bench=(dv/unit/occ/occ_tb.sv)
+    ;;
+  occ_ns)
+    # The occ bench again, with the rtl and the checkers on the usual 1 ns unit and 1 ps
+    # precision. The bench declares its own 1 ps unit.
+    checkers=(wtn_occ_chk wtn_occ_inv_chk wtn_sync_chk)
+    bench=(dv/unit/occ/occ_tb.sv)
+    top=occ_tb
+    tests=dv/unit/occ/tests_ns.txt
+    timescale=1ns/1ps
+    # its tests take a few seconds in all, far less than an optimized c++ build
+    opt=-O0
     ;;
   seq)
     checkers=(wtn_seq_chk wtn_qch_chk wtn_xctl_chk)
@@ -113,8 +128,8 @@ source scripts/memory_slots.sh
 take_memory "${build_memory:-1}"
 
 if ! verilator --binary -j "$JOBS" "${cflags[@]}" "${coverage[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --timescale 1ps/1ps --top-module "${unit}_tb" -y "$rtl" -y "$rtl/chk" +libext+.sv \
-    -Mdir "$build/obj" -o "${unit}_tb" "${sources[@]}" "${bench[@]}" >"$build/build.log" 2>&1; then
+    --timescale "$timescale" --top-module "$top" -y "$rtl" -y "$rtl/chk" +libext+.sv \
+    -Mdir "$build/obj" -o "$top" "${sources[@]}" "${bench[@]}" >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
   echo "build failed, see $build/build.log"
   exit 1
@@ -162,7 +177,7 @@ run_test() {
   (
     ulimit -S -t "$cpu_limit"
     ulimit -H -t $((cpu_limit + 30))
-    timeout "$wall_limit" "$build/obj/${unit}_tb" "${args[@]}" >"$log" 2>&1
+    timeout "$wall_limit" "$build/obj/$top" "${args[@]}" >"$log" 2>&1
     status=$?
     # times must not run in a pipeline, whose subshell has no children
     times >"$build/${name}_$seed.times"
@@ -188,19 +203,19 @@ run_test() {
   fi
 }
 export -f run_test
-export unit build cpu_limit wall_limit
+export unit build top cpu_limit wall_limit
 
 # tests run side by side, JOBS at a time
 results=$build/results.txt
 rm -f "$build"/*.cpu
-listed=" $(awk '{print $1}' "dv/unit/$unit/tests.txt" | tr '\n' ' ') "
+listed=" $(awk '{print $1}' "$tests" | tr '\n' ' ') "
 while read -r name seed; do
   if [[ ${#selected[@]} -eq 0 || " ${selected[*]} " == *" $name "* ]]; then
     echo "$name $seed"
   fi
-done <"dv/unit/$unit/tests.txt" | xargs -r -d '\n' -n 1 -P "$JOBS" bash -c 'run_test $1' _ >"$results"
+done <"$tests" | xargs -r -d '\n' -n 1 -P "$JOBS" bash -c 'run_test $1' _ >"$results"
 for name in "${selected[@]}"; do
-  [[ $listed == *" $name "* ]] || echo "FAIL $name: no such test in dv/unit/$unit/tests.txt" >>"$results"
+  [[ $listed == *" $name "* ]] || echo "FAIL $name: no such test in $tests" >>"$results"
 done
 grep -v '^PASS ' "$results"
 cat "$build"/*.cpu 2>/dev/null | awk '{ s += $1 } END { printf "tests took %.0f s of cpu\n", s }'

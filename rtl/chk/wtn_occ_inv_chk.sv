@@ -13,14 +13,29 @@ module wtn_occ_inv_chk
     input logic         [NUM_GROUPS-1:0] dom_clk
 );
 
-  // Levels are taken in whole time steps, so that they compare exactly. At 64 MHz the two clk_sys
-  // levels are 7,812 and 7,813 ps long, and no real half period matches either of them. The
-  // benches build with a 1 ps time unit, and a coarser one would round the levels.
+  // Times are kept as whole femtoseconds, the finest step of any build, so that the levels
+  // compare exactly whatever time unit the build gives.
+  localparam real FEMTOSECOND = 1ps / 1000.0;
+
+  function automatic longint now();
+    return longint'($realtime / FEMTOSECOND);
+  endfunction
+
+  // At 64 MHz the two clk_sys levels are 7,812 and 7,813 ps long, which a precision coarser than
+  // 1 ps cannot hold. Such a precision rounds the literal or the delay below to 0 or to a whole
+  // step. Verilator rounds the delay to the precision of the whole simulation only, which is the
+  // one that the measurements depend on.
   initial begin
-    a_time_unit :
-    assert (1ps == 1.0)
-    else $fatal(1, "wtn_occ_inv_chk needs a time unit of 1 ps");
+    #1ps;
+    a_time_precision :
+    assert (FEMTOSECOND > 0.0 && now() == 1000)
+    else $fatal(1, "wtn_occ_inv_chk needs a time precision of 1 ps or finer");
   end
+
+  function automatic string ps_text(input longint length);
+    if (length % 1000 == 0) return $sformatf("%0d ps", length / 1000);
+    return $sformatf("%0.3f ps", real'(length) / 1000.0);
+  endfunction
 
   localparam int unsigned TRAIN_W = 5;
   localparam int unsigned RISE_W = 8;
@@ -31,10 +46,10 @@ module wtn_occ_inv_chk
   // checks must stay off until the first reset.
   // verilator lint_off PROCASSINIT
   logic reset_seen = 1'b0;
-  time sys_rise_time = 0;
-  time sys_fall_time = 0;
-  time sys_high = 0;
-  time sys_low = 0;
+  longint sys_rise_time = 0;
+  longint sys_fall_time = 0;
+  longint sys_high = 0;
+  longint sys_low = 0;
   // verilator lint_on PROCASSINIT
   logic sys_measured;
   logic [NUM_GROUPS-1:0] pulse;
@@ -164,13 +179,13 @@ module wtn_occ_inv_chk
 
   // clk_sys levels as last measured
   always @(posedge clk_sys) begin
-    if (sys_fall_time != 0) sys_low <= $time - sys_fall_time;
-    sys_rise_time <= $time;
+    if (sys_fall_time != 0) sys_low <= now() - sys_fall_time;
+    sys_rise_time <= now();
   end
 
   always @(negedge clk_sys) begin
-    if (sys_rise_time != 0) sys_high <= $time - sys_rise_time;
-    sys_fall_time <= $time;
+    if (sys_rise_time != 0) sys_high <= now() - sys_rise_time;
+    sys_fall_time <= now();
   end
 
   assign sys_measured = sys_high != 0 && sys_low != 0;
@@ -179,10 +194,10 @@ module wtn_occ_inv_chk
   // must last at least as long as that clk_sys level.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_level
     // verilator lint_off PROCASSINIT
-    time  change_time = 0;
-    logic change_on_high = 1'b0;
+    longint change_time = 0;
+    logic   change_on_high = 1'b0;
     // verilator lint_on PROCASSINIT
-    time  level_min;
+    longint level_min;
 
     assign level_min = change_on_high ? sys_high : sys_low;
 
@@ -190,19 +205,19 @@ module wtn_occ_inv_chk
     // fall in one time step is caught only by the immediate check in the edge process.
     always @(posedge dom_clk[g] or negedge dom_clk[g]) begin
       a_level_length :
-      assert (!sys_measured || $time - change_time >= level_min)
+      assert (!sys_measured || now() - change_time >= level_min)
       else
-        $error("group %0d level of %0t after a clk_sys %s level of %0t", g, $time - change_time,
-               change_on_high ? "high" : "low", level_min);
-      change_time <= $time;
+        $error("group %0d level of %s after a clk_sys %0s level of %s", g,
+               ps_text(now() - change_time), change_on_high ? "high" : "low", ps_text(level_min));
+      change_time <= now();
       change_on_high <= clk_sys;
     end
 
     a_high_length :
-    assert property (@(negedge dom_clk[g]) !sys_measured || $time - change_time >= level_min);
+    assert property (@(negedge dom_clk[g]) !sys_measured || now() - change_time >= level_min);
 
     a_low_length :
-    assert property (@(posedge dom_clk[g]) !sys_measured || $time - change_time >= level_min);
+    assert property (@(posedge dom_clk[g]) !sys_measured || now() - change_time >= level_min);
 
     // a pulse that rises at a falling clk_sys edge, and one whole period low between pulses of
     // the two kinds
@@ -222,9 +237,9 @@ module wtn_occ_inv_chk
       end
       if (reset_seen && sys_measured && fall_kind != last_fall_kind) begin
         a_kind_gap :
-        assert ($time - change_time >= sys_high + sys_low)
-        else $error("group %0d low for %0t between a rising-phase and a falling-phase pulse", g,
-                    $time - change_time);
+        assert (now() - change_time >= sys_high + sys_low)
+        else $error("group %0d low for %s between a rising-phase and a falling-phase pulse", g,
+                    ps_text(now() - change_time));
       end
       last_fall_kind <= fall_kind;
     end

@@ -1,6 +1,7 @@
-`timescale 1ps / 1ps
-
 module occ_tb;
+  // own unit, so that the delays stay in ps when the rtl is built with another
+  timeunit 1ps;
+  timeprecision 1ps;
   import wtn_pkg::*;
   import wtn_unit_pkg::train_pulse;
 
