@@ -1009,8 +1009,12 @@ value until it falls at x0. From x0 on the exit timeline of an LBIST session
 applies, up to qreq_n rising at E = x0 + 11 + RESET_HOLD, so isolation is
 released no later than a + 23. CYCLES counts from edge 0 to E as in
 LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and the
-ended event is sent, which resets the framer. A refused request also sends
-it. STATUS.PASS is never set by an ATE session, because the tester judges the
+ended event is sent, which resets the framer and the compactor as a tester
+reset does, at the first clk_tst edge after E and also with clk_tst parked,
+until the fourth clk_tst edge after E + 1. A refused request also sends it.
+The framer's running, done and overrun flags that the ended event or a system
+reset finds set are ignored by the system domain until it sees them clear, so
+a session that ended with clk_tst parked passes none of them to the next. STATUS.PASS is never set by an ATE session, because the tester judges the
 responses.
 
 The framer moves the PRPG only at tester edges of an ATE session. A framer

@@ -48,6 +48,8 @@ module wtn_ate
   logic framer_rst;
   logic sys_running;
   logic sys_reset_tst;
+  logic ended_sys;
+  logic ended_sys_n;
 
   frame_e state;
   frame_e state_next;
@@ -55,7 +57,6 @@ module wtn_ate
   cycle_t count_next;
   logic [PERIOD_W-1:0] period;
   logic [PERIOD_W-1:0] period_next;
-  logic entered_low;
   logic start;
   logic phase_last;
   logic final_period;
@@ -74,6 +75,7 @@ module wtn_ate
 
   framer_events_t events_sys;
   framer_events_t events_seen;
+  logic events_stale;
 
   assign cfg = ate_if.cfg;
 
@@ -104,14 +106,36 @@ module wtn_ate
   );
 
   assign sys_running = ~rst;
-  assign tst_clear   = ~rst_tst_n;
-  assign framer_rst  = rst_tst | ended_tst | sys_reset_tst;
+
+  // The ended event is taken as a reset too, so that a framer parked when its session ended is
+  // reset at the first edge after the restart, before the next session can arm it.
+  always_ff @(posedge clk_sys) begin
+    if (rst) begin
+      ended_sys <= 1'b0;
+    end else begin
+      ended_sys <= ate_if.ended;
+    end
+  end
+
+  assign ended_sys_n = ~ended_sys;
+
+  wtn_rst_sync #(
+      .STAGES(2),
+      .CATCH_PULSES(1'b1),
+      .ASSERT_AT_ONCE(1'b1)
+  ) u_ended_reset (
+      .clk     (clk_tst),
+      .rst_n_in(ended_sys_n),
+      .rst     (ended_tst)
+  );
+
+  assign tst_clear  = ~rst_tst_n;
+  assign framer_rst = rst_tst | ended_tst | sys_reset_tst;
 
   // session events into clk_tst
   // Not reset, so that entered_tst is current two edges after clk_tst starts, before the framer
-  // leaves a reset taken while clk_tst was parked. A reset leaves the framer armed, because a
-  // session that it interrupts has cleared ENTERED before the framer leaves the reset. Only the
-  // ended event makes the framer wait for ENTERED to be low.
+  // leaves a reset taken while clk_tst was parked. The session that a reset ends has cleared
+  // ENTERED before the framer leaves the reset, so a high entered_tst after it is the next one.
   wtn_sync #(
       .WIDTH(1),
       .STAGES(SYNC_STAGES)
@@ -120,15 +144,6 @@ module wtn_ate
       .rst(1'b0),
       .d  (ate_if.entered),
       .q  (entered_tst)
-  );
-
-  wtn_sync_pulse u_ended_sync (
-      .src_clk  (clk_sys),
-      .src_rst  (rst),
-      .src_pulse(ate_if.ended),
-      .dst_clk  (clk_tst),
-      .dst_rst  (rst_tst),
-      .dst_pulse(ended_tst)
   );
 
   wtn_sync_pulse u_ack_sync (
@@ -141,7 +156,7 @@ module wtn_ate
   );
 
   // framer
-  assign start = state == FRAME_IDLE && entered_low && entered_tst && ate_si == ATE_START_CODE;
+  assign start = state == FRAME_IDLE && entered_tst && ate_si == ATE_START_CODE;
   assign final_period = period == cfg.patterns;
 
   always_comb begin
@@ -209,7 +224,6 @@ module wtn_ate
       state <= FRAME_IDLE;
       count <= '0;
       period <= '0;
-      entered_low <= rst_tst | sys_reset_tst;
       tst_shift <= 1'b0;
       pulse_due <= 1'b0;
       last_due <= 1'b0;
@@ -219,7 +233,6 @@ module wtn_ate
       state <= state_next;
       count <= count_next;
       period <= period_next;
-      entered_low <= entered_low | ~entered_tst;
       tst_shift <= state_next == FRAME_SHIFT;
       pulse_due <= tst_shift;
       last_due <= tst_shift && phase_last;
@@ -306,12 +319,13 @@ module wtn_ate
       .rst     (ate_if.tst_reset)
   );
 
+  // not reset, so that the flags that the tester side still holds are seen through a system reset
   wtn_sync #(
       .WIDTH ($bits(framer_events_t)),
       .STAGES(SYNC_STAGES)
   ) u_events_sync (
       .clk(clk_sys),
-      .rst(rst),
+      .rst(1'b0),
       .d  (events_tst),
       .q  (events_sys)
   );
@@ -324,10 +338,22 @@ module wtn_ate
     end
   end
 
+  // Flags that a system reset or the ended event finds set belong to the session that it ended,
+  // and with clk_tst parked the framer clears them only when clk_tst restarts. They are dropped
+  // until the flags are seen clear.
+  always_ff @(posedge clk_sys) begin
+    if (rst || ate_if.ended) begin
+      events_stale <= 1'b1;
+    end else if (events_sys == '0) begin
+      events_stale <= 1'b0;
+    end
+  end
+
   // events are dropped while the tester domain is in reset
-  assign ate_if.running = events_sys.running & ~ate_if.tst_reset;
-  assign ate_if.done = events_sys.done & ~events_seen.done & ~ate_if.tst_reset;
-  assign ate_if.overrun = events_sys.overrun & ~events_seen.overrun & ~ate_if.tst_reset;
+  assign ate_if.running = events_sys.running & ~events_stale & ~ate_if.tst_reset;
+  assign ate_if.done = events_sys.done & ~events_seen.done & ~events_stale & ~ate_if.tst_reset;
+  assign ate_if.overrun = events_sys.overrun & ~events_seen.overrun & ~events_stale &
+      ~ate_if.tst_reset;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused;

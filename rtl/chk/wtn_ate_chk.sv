@@ -6,6 +6,14 @@ module wtn_ate_chk
     input logic                    clk_tst,
     input logic                    tst_clear,
     input logic                    framer_rst,
+    input logic                    sys_running,
+    input logic                    ended_sys,
+    input logic                    ended_sys_n,
+    input logic                    rst_tst,
+    input logic                    sys_reset_tst,
+    input logic                    ended_tst,
+    input logic                    entered,
+    input logic                    entered_tst,
     input logic [       LEN_W-1:0] chain_len,
     input logic                    in_idle,
     input logic                    in_mask,
@@ -41,6 +49,71 @@ module wtn_ate_chk
       tst_quiet <= framer_rst;
     end
   end
+
+  // tester-side resets
+  // Each catch is set by its reset and cleared by the next clk_tst edge, so a reset that came and
+  // went while clk_tst was parked is still seen at the first edge after the park.
+  // verilator lint_off PROCASSINIT
+  logic tst_reset_caught = 1'b0;
+  logic sys_reset_caught = 1'b0;
+  logic ended_caught = 1'b0;
+  logic [1:0] tst_edges = '0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_tst or posedge tst_clear) begin
+    if (tst_clear) begin
+      tst_reset_caught <= 1'b1;
+    end else begin
+      tst_reset_caught <= 1'b0;
+    end
+  end
+
+  // from the inverted copy that the design catches, so the system reset stays a synchronous net
+  always_ff @(posedge clk_tst or negedge sys_running) begin
+    if (!sys_running) begin
+      sys_reset_caught <= 1'b1;
+    end else begin
+      sys_reset_caught <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_tst or negedge ended_sys_n) begin
+    if (!ended_sys_n) begin
+      ended_caught <= 1'b1;
+    end else begin
+      ended_caught <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_tst) begin
+    if (tst_edges != 2'd3) begin
+      tst_edges <= tst_edges + 2'd1;
+    end
+  end
+
+  // The levels are checked from the second edge, because a reset already asserted at time 0
+  // gives the catch flops of the synchronizers no edge in simulation.
+  a_tester_reset_taken :
+  assert property (@(posedge clk_tst)
+      tst_reset_caught || (tst_edges != 2'd0 && tst_clear) |-> rst_tst && framer_rst);
+
+  a_system_reset_taken :
+  assert property (@(posedge clk_tst)
+      sys_reset_caught || (tst_edges != 2'd0 && rst) |-> sys_reset_tst && framer_rst);
+
+  a_ended_taken :
+  assert property (@(posedge clk_tst)
+      ended_caught || (tst_edges != 2'd0 && ended_sys) |-> ended_tst && framer_rst);
+
+  a_entered_current :
+  assert property (@(posedge clk_tst) tst_edges == 2'd3 |-> entered_tst == $past(entered, 2));
+
+  // the system side clears ENTERED in either reset
+  a_entered_low_after_system_reset :
+  assert property (@(posedge clk_sys) rst |=> !entered);
+
+  a_entered_low_in_tester_reset :
+  assert property (@(posedge clk_sys) disable iff (rst) tst_reset |=> !entered);
 
   // tester side
   always_ff @(posedge clk_tst) begin
@@ -121,6 +194,14 @@ bind wtn_ate wtn_ate_chk u_ate_chk (
     .clk_tst       (clk_tst),
     .tst_clear     (tst_clear),
     .framer_rst    (framer_rst),
+    .sys_running   (sys_running),
+    .ended_sys     (ended_sys),
+    .ended_sys_n   (ended_sys_n),
+    .rst_tst       (rst_tst),
+    .sys_reset_tst (sys_reset_tst),
+    .ended_tst     (ended_tst),
+    .entered       (ate_if.entered),
+    .entered_tst   (entered_tst),
     .chain_len     (cfg.chain_len),
     .in_idle       (state == FRAME_IDLE),
     .in_mask       (state == FRAME_MASK),
