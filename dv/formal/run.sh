@@ -22,6 +22,8 @@ proofs=(
   wtn_fv_clk_mux:tester_reset_slow
   wtn_fv_sync_pulse:
   wtn_fv_sync_pulse:cover
+  wtn_fv_rst_sync:
+  wtn_fv_rst_sync:cover
   wtn_fv_tap:
   wtn_fv_occ:train
   wtn_fv_occ:switch

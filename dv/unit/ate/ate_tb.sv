@@ -12,6 +12,7 @@ module ate_tb;
   localparam int unsigned STOP_POLL = 1000;
   localparam int unsigned END_DELAY = 40;
   localparam int CONTROL_LAG = 4;
+  localparam int START_LIMIT = 8;
 
   logic clk_sys;
   logic clk_tst;
@@ -142,6 +143,8 @@ module ate_tb;
   int period_limit;
   bit limit_from_overrun;
   bit junk_start;
+  int start_floor;
+  bit running_stale;
   int code_from;
   int code_to;
   int quiet_until;
@@ -314,6 +317,8 @@ module ate_tb;
   longint done_time;
   int unsigned overrun_count;
   longint overrun_time;
+  int unsigned done_total;
+  int unsigned overrun_total;
   bit abort_now;
   bit in_session;
   bit end_pending;
@@ -337,10 +342,12 @@ module ate_tb;
       end
       if (ate_if.done) begin
         done_count++;
+        done_total++;
         done_time = $time;
       end
       if (ate_if.overrun) begin
         overrun_count++;
+        overrun_total++;
         overrun_time = $time;
         if (limit_from_overrun) period_limit = (n - c - 1 - (4 + warmup + chain_len)) / period_len;
       end
@@ -422,6 +429,14 @@ module ate_tb;
   // enter, send the start code arm_delay tester edges after the framer must be armed, and wait
   // for the end
   task automatic run_session(input int arm_delay);
+    enter_session(arm_delay);
+    wait (session_over);
+    tst_ticks(8);
+    check_session_end();
+  endtask
+
+  // the framer must be armed 4 edges after ENTERED, and not before start_floor
+  task automatic enter_session(input int arm_delay);
     int entered_edge;
     requests = 0;
     ack_due.delete();
@@ -439,10 +454,9 @@ module ate_tb;
     in_session = 1;
     #1;
     entered_edge = n;
-    start_edge   = entered_edge + 4 + arm_delay;
-    wait (session_over);
-    tst_ticks(8);
-    check_session_end();
+    start_edge   = entered_edge + 4;
+    if (start_edge < start_floor) start_edge = start_floor;
+    start_edge += arm_delay;
   endtask
 
   task automatic check_session_end();
@@ -723,6 +737,207 @@ module ate_tb;
   endtask
 
 
+  // Tests of resets taken while clk_tst is parked. Each seed picks where the next session's
+  // ENTERED rises: before the restart (entry -1) or after restart edge 1 to 6.
+  function automatic int seed_entry();
+    return seed % 7 == 0 ? -1 : int'(seed % 7);
+  endfunction
+
+  // A start code that the framer ignores ends the session by an abort, and the framer is then
+  // expected idle. The start is seen at the tester side, by the mask-load clear.
+  task automatic run_armed_session(input int arm_delay);
+    bit loading;
+    fork
+      run_session(arm_delay);
+      begin
+        wait (started);
+        loading = 0;
+        repeat (START_LIMIT) begin
+          @(posedge clk_tst);
+          loading |= prpg_if.ate_clear;
+        end
+        if (!loading) begin
+          error($sformatf("start code at edge %0d ignored", c));
+          started = 0;
+          @(posedge clk_sys);
+          abort_now = 1;
+          @(posedge clk_sys);
+          abort_now = 0;
+        end
+      end
+    join
+  endtask
+
+  // With clk_tst parked after a reset, ENTERED rises at entry and clk_tst restarts. Every edge
+  // after the restart is checked, and the only done strobe is that of the new session.
+  task automatic restart_session(input int entry, input int arm_delay);
+    int restart_edge;
+    int unsigned done_before;
+    int unsigned overrun_before;
+    restart_edge = n;
+    quiet_until = n;
+    done_before = done_total;
+    overrun_before = overrun_total;
+    // the framer leaves a reset taken while parked at the fourth edge
+    start_floor = restart_edge + 5;
+    fork
+      begin
+        if (entry < 0) begin
+          wait (in_session);
+          sys_ticks($urandom_range(12, 2));
+        end
+        running_grace = $time + STOP_POLL + 2 * tst_half + 4 * SYS_PERIOD;
+        tst_run = 1'b1;
+        // running held from before the reset is let pass to the fourth clk_sys edge after the
+        // first clk_tst edge, which clears it
+        if (running_stale) begin
+          @(posedge clk_tst);
+          sys_ticks(4);
+          running_rise = 0;
+        end
+      end
+      begin
+        if (entry > 0) wait (n == restart_edge + entry);
+        run_armed_session(arm_delay);
+      end
+    join
+    start_floor = 0;
+    if (overrun_total != overrun_before)
+      error($sformatf("%0d overrun strobes after the restart", overrun_total - overrun_before));
+    if (done_total != done_before + 1)
+      error($sformatf("%0d done strobes after the restart, expected 1", done_total - done_before));
+  endtask
+
+  // park clk_tst after a falling edge in mid-shift of period 1
+  task automatic park_in_shift();
+    wait (started && n == c + 1 + period_len + 4 + warmup + 7);
+    @(negedge clk_tst);
+    tst_run = 1'b0;
+    #(tst_half / 2);
+    started = 0;
+  endtask
+
+  // clk_tst parked from power-up through both resets, so the framer holds its power-up state
+  task automatic test_power_up_parked();
+    configure($urandom_range(3), $urandom_range(20, 1), 15, 3, 0);
+    restart_session(seed_entry(), $urandom_range(2));
+    configure(1, 6, 16, 2, 0);
+    run_session(1);
+  endtask
+
+  // a tester reset of 1 ns to 4 clk_sys cycles in mid-shift with clk_tst parked
+  task automatic test_tester_reset_parked();
+    configure(1, 20, 16, 4, 0);
+    enter_session(1);
+    park_in_shift();
+    running_grace = $time + 4 * SYS_PERIOD;
+    rst_tst_n = 1'b0;
+    #(2 * $urandom_range(2 * SYS_PERIOD, 500));
+    rst_tst_n = 1'b1;
+    wait (session_over);
+    sys_ticks($urandom_range(20, 2));
+    configure(0, 9, 15, 3, 0);
+    restart_session(seed_entry(), 0);
+    configure(2, 5, 16, 2, 0);
+    run_session(2);
+  endtask
+
+  // A system reset of 1 to 4 clk_sys cycles in mid-shift with clk_tst parked. It ends the
+  // session without an ended event. With stale set, running of the interrupted session may be
+  // seen until the first clk_tst edge after the restart.
+  task automatic test_system_reset_parked(input bit stale, input int entry);
+    configure(1, 20, 16, 4, 0);
+    enter_session(1);
+    park_in_shift();
+    // tester-side events are cleared only by the first edge after the restart
+    running_grace = 64'h7fff_ffff_ffff_ffff;
+    @(posedge clk_sys);
+    #2;
+    rst = 1'b1;
+    in_session = 0;
+    end_pending = 0;
+    ack_due.delete();
+    sys_ticks($urandom_range(4, 1));
+    #2;
+    rst = 1'b0;
+    session_over = 1;
+    sys_ticks($urandom_range(20, 2));
+    configure(0, 9, 15, 3, 0);
+    running_stale = stale;
+    restart_session(entry, 0);
+    running_stale = 0;
+    configure(2, 5, 16, 2, 0);
+    run_session(2);
+  endtask
+
+  // A tester reset in mid-shift with clk_tst running, asserted in a low phase. Start codes follow
+  // from the edge after it while ENTERED of the interrupted session may still be high, and the
+  // framer must wait for the next session.
+  task automatic test_tester_reset_entered();
+    int unsigned stale_codes;
+    configure(1, 20, 16, 4, 0);
+    enter_session(1);
+    wait (started && n == c + 1 + period_len + 4 + warmup + 7);
+    @(negedge clk_tst);
+    #(2 * $urandom_range(tst_half / 2 - 500, 250));
+    started = 0;
+    quiet_until = n;
+    running_grace = $time + 4 * SYS_PERIOD;
+    junk_start = 1;
+    si_at[n+1] = ATE_START_CODE;
+    ate_si <= ATE_START_CODE;
+    code_from = n + 2;
+    code_to = n + 12;
+    stale_codes = 0;
+    fork
+      begin
+        rst_tst_n = 1'b0;
+        if ($urandom_range(1)) #(2 * $urandom_range(SYS_HALF, 250));
+        else #(2 * $urandom_range(3 * tst_half, SYS_HALF));
+        rst_tst_n = 1'b1;
+      end
+      repeat (12) begin
+        @(posedge clk_tst);
+        if (ate_si == ATE_START_CODE && ate_if.entered) stale_codes++;
+      end
+    join
+    wait (session_over);
+    if (stale_codes == 0) error("no start code while ENTERED was high");
+    tst_ticks(4);
+    junk_start = 0;
+    configure(0, 9, 15, 3, 0);
+    run_session($urandom_range(2));
+  endtask
+
+  // A session aborted with clk_tst parked, two edges before an overrun (even seeds) or in
+  // mid-shift (odd seeds), and the next session entered before the restart. The ended event acts
+  // only at the third edge after the restart.
+  task automatic test_ended_parked();
+    configure(0, 12, 16, 3, 0);
+    enter_session(1);
+    if (seed % 2 == 0) begin
+      drop_request = 0;
+      wait (started && n == c + period_len - 2);
+    end else begin
+      wait (started && n == c + 1 + period_len + 4 + warmup + 7);
+    end
+    @(negedge clk_tst);
+    tst_run = 1'b0;
+    #(tst_half / 2);
+    started = 0;
+    running_grace = 64'h7fff_ffff_ffff_ffff;
+    @(posedge clk_sys);
+    abort_now = 1;
+    @(posedge clk_sys);
+    abort_now = 0;
+    wait (session_over);
+    drop_request = -1;
+    sys_ticks($urandom_range(20, 2));
+    configure(0, 9, 15, 3, 0);
+    restart_session(-1, 0);
+  endtask
+
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -743,9 +958,16 @@ module ate_tb;
     junk_start = 0;
     ate_mask = '0;
     ate_if.cfg = '0;
+    // Both resets are asserted 1 ps after time 0 here, so the catch flops of the synchronizers
+    // see an edge, as the level sets them in silicon. clk_tst stays parked through the reset.
+    if (test_name == "power_up_parked") begin
+      rst = 1'b0;
+      rst_tst_n = 1'b1;
+      #1;
+    end
     rst = 1'b1;
     rst_tst_n = 1'b0;
-    tst_run = 1'b1;
+    tst_run = test_name != "power_up_parked";
     ate_si = '0;
     dom_so = '0;
     quiet_until = 4;
@@ -764,6 +986,12 @@ module ate_tb;
       "tester_reset_stopped": test_tester_reset_stopped();
       "ended_reset": test_ended_reset();
       "round_trip": test_round_trip();
+      "power_up_parked": test_power_up_parked();
+      "tester_reset_parked": test_tester_reset_parked();
+      "system_reset_parked": test_system_reset_parked(1, seed_entry());
+      "system_reset_running": test_system_reset_parked(0, -1);
+      "tester_reset_entered": test_tester_reset_entered();
+      "ended_parked": test_ended_parked();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
