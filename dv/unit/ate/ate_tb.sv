@@ -144,7 +144,6 @@ module ate_tb;
   bit limit_from_overrun;
   bit junk_start;
   int start_floor;
-  bit running_stale;
   int code_from;
   int code_to;
   int quiet_until;
@@ -319,6 +318,8 @@ module ate_tb;
   longint overrun_time;
   int unsigned done_total;
   int unsigned overrun_total;
+  int unsigned done_mark;
+  int unsigned overrun_mark;
   bit abort_now;
   bit in_session;
   bit end_pending;
@@ -743,8 +744,9 @@ module ate_tb;
     return seed % 7 == 0 ? -1 : int'(seed % 7);
   endfunction
 
-  // A start code that the framer ignores ends the session by an abort, and the framer is then
-  // expected idle. The start is seen at the tester side, by the mask-load clear.
+  // A start code that the framer ignores, or a start that running does not follow, ends the
+  // session by an abort rather than a wait for its done strobe, and the framer is then expected
+  // idle. The start is seen at the tester side, by the mask-load clear.
   task automatic run_armed_session(input int arm_delay);
     bit loading;
     fork
@@ -756,8 +758,9 @@ module ate_tb;
           @(posedge clk_tst);
           loading |= prpg_if.ate_clear;
         end
-        if (!loading) begin
-          error($sformatf("start code at edge %0d ignored", c));
+        if (!loading || running_rise == 0) begin
+          if (!loading) error($sformatf("start code at edge %0d ignored", c));
+          else error($sformatf("no running within %0d edges of the start code", START_LIMIT));
           started = 0;
           @(posedge clk_sys);
           abort_now = 1;
@@ -768,17 +771,30 @@ module ate_tb;
     join
   endtask
 
+  // strobes from here on belong to the next session
+  task automatic mark_strobes();
+    done_mark = done_total;
+    overrun_mark = overrun_total;
+  endtask
+
+  task automatic check_strobes();
+    if (overrun_total != overrun_mark)
+      error($sformatf("%0d overrun strobes after the reset", overrun_total - overrun_mark));
+    if (done_total != done_mark + 1)
+      error($sformatf("%0d done strobes after the reset, expected 1", done_total - done_mark));
+  endtask
+
   // With clk_tst parked after a reset, ENTERED rises at entry and clk_tst restarts. Every edge
-  // after the restart is checked, and the only done strobe is that of the new session.
+  // after the restart is checked, and start codes at the first four edges, which the framer
+  // takes in reset, are ignored.
   task automatic restart_session(input int entry, input int arm_delay);
     int restart_edge;
-    int unsigned done_before;
-    int unsigned overrun_before;
     restart_edge = n;
     quiet_until = n;
-    done_before = done_total;
-    overrun_before = overrun_total;
-    // the framer leaves a reset taken while parked at the fourth edge
+    si_at[n+1] = ATE_START_CODE;
+    ate_si <= ATE_START_CODE;
+    code_from = n + 2;
+    code_to = n + 4;
     start_floor = restart_edge + 5;
     fork
       begin
@@ -786,15 +802,7 @@ module ate_tb;
           wait (in_session);
           sys_ticks($urandom_range(12, 2));
         end
-        running_grace = $time + STOP_POLL + 2 * tst_half + 4 * SYS_PERIOD;
         tst_run = 1'b1;
-        // running held from before the reset is let pass to the fourth clk_sys edge after the
-        // first clk_tst edge, which clears it
-        if (running_stale) begin
-          @(posedge clk_tst);
-          sys_ticks(4);
-          running_rise = 0;
-        end
       end
       begin
         if (entry > 0) wait (n == restart_edge + entry);
@@ -802,10 +810,23 @@ module ate_tb;
       end
     join
     start_floor = 0;
-    if (overrun_total != overrun_before)
-      error($sformatf("%0d overrun strobes after the restart", overrun_total - overrun_before));
-    if (done_total != done_before + 1)
-      error($sformatf("%0d done strobes after the restart, expected 1", done_total - done_before));
+    check_strobes();
+  endtask
+
+  // A system reset of the given clk_sys cycles ends the session without an ended event. The
+  // running flag of that session must not be seen from the reset on.
+  task automatic system_reset(input int cycles);
+    @(posedge clk_sys);
+    #2;
+    rst = 1'b1;
+    if (running_grace > $time) running_grace = $time;
+    in_session = 0;
+    end_pending = 0;
+    ack_due.delete();
+    sys_ticks(cycles);
+    #2;
+    rst = 1'b0;
+    session_over = 1;
   endtask
 
   // park clk_tst after a falling edge in mid-shift of period 1
@@ -815,11 +836,13 @@ module ate_tb;
     tst_run = 1'b0;
     #(tst_half / 2);
     started = 0;
+    mark_strobes();
   endtask
 
   // clk_tst parked from power-up through both resets, so the framer holds its power-up state
   task automatic test_power_up_parked();
     configure($urandom_range(3), $urandom_range(20, 1), 15, 3, 0);
+    mark_strobes();
     restart_session(seed_entry(), $urandom_range(2));
     configure(1, 6, 16, 2, 0);
     run_session(1);
@@ -842,32 +865,88 @@ module ate_tb;
     run_session(2);
   endtask
 
-  // A system reset of 1 to 4 clk_sys cycles in mid-shift with clk_tst parked. It ends the
-  // session without an ended event. With stale set, running of the interrupted session may be
-  // seen until the first clk_tst edge after the restart.
-  task automatic test_system_reset_parked(input bit stale, input int entry);
+  // a system reset of 1 to 4 clk_sys cycles in mid-shift with clk_tst parked
+  task automatic test_system_reset_parked(input int entry);
     configure(1, 20, 16, 4, 0);
     enter_session(1);
     park_in_shift();
-    // tester-side events are cleared only by the first edge after the restart
     running_grace = 64'h7fff_ffff_ffff_ffff;
-    @(posedge clk_sys);
-    #2;
-    rst = 1'b1;
-    in_session = 0;
-    end_pending = 0;
-    ack_due.delete();
-    sys_ticks($urandom_range(4, 1));
-    #2;
-    rst = 1'b0;
-    session_over = 1;
+    system_reset($urandom_range(4, 1));
     sys_ticks($urandom_range(20, 2));
     configure(0, 9, 15, 3, 0);
-    running_stale = stale;
     restart_session(entry, 0);
-    running_stale = 0;
     configure(2, 5, 16, 2, 0);
     run_session(2);
+  endtask
+
+  // The framer parked holding the done flag (even seeds) or the overrun flag (odd seeds) of a
+  // session whose strobe has been taken, and a system reset before that session has ended or
+  // after it. The system domain must not take either flag again.
+  task automatic test_system_reset_held();
+    int unsigned strobes;
+    configure(0, 6, 16, 2, 0);
+    if (seed % 2 == 1) drop_request = 0;
+    enter_session(1);
+    if (seed % 2 == 1) period_limit = 0;
+    strobes = done_total + overrun_total;
+    wait (done_total + overrun_total != strobes);
+    @(negedge clk_tst);
+    tst_run = 1'b0;
+    #(tst_half / 2);
+    started = 0;
+    drop_request = -1;
+    mark_strobes();
+    running_grace = 64'h7fff_ffff_ffff_ffff;
+    if (seed % 4 >= 2) begin
+      wait (session_over);
+      running_grace = ended_time + SYS_PERIOD;
+      sys_ticks($urandom_range(10, 2));
+    end else begin
+      sys_ticks($urandom_range(END_DELAY / 2, 1));
+    end
+    system_reset($urandom_range(4, 1));
+    sys_ticks($urandom_range(20, 2));
+    configure(0, 9, 15, 3, 0);
+    restart_session(seed_entry(), 0);
+    configure(2, 5, 16, 2, 0);
+    run_session(2);
+  endtask
+
+  // A system reset of 1 to 4 clk_sys cycles with clk_tst running, in mid-shift, after the done
+  // strobe or after the overrun strobe, by seed. The framer must be idle from the first edge
+  // after the reset rises and ignore start codes up to the fourth edge after it falls. The next
+  // session is entered at once and sends its start code at the fifth edge.
+  task automatic test_system_reset_clocked();
+    int unsigned strobes;
+    int kind;
+    kind = int'(seed % 3);
+    configure(1, 12, 16, kind == 0 ? 4 : 2, 0);
+    if (kind == 2) drop_request = 0;
+    enter_session(1);
+    if (kind == 2) period_limit = 0;
+    if (kind == 0) begin
+      wait (started && n == c + 1 + period_len + 4 + warmup + 5);
+    end else begin
+      strobes = done_total + overrun_total;
+      wait (done_total + overrun_total != strobes);
+    end
+    sys_ticks($urandom_range(kind == 0 ? 2 : END_DELAY / 2, 0));
+    drop_request = -1;
+    mark_strobes();
+    fork
+      system_reset($urandom_range(4, 1));
+      begin
+        @(posedge rst);
+        started = 0;
+        quiet_until = n;
+        code_from = n + 2;
+      end
+    join
+    code_to = n + 4;
+    start_floor = n + 5;
+    run_armed_session(0);
+    start_floor = 0;
+    check_strobes();
   endtask
 
   // A tester reset in mid-shift with clk_tst running, asserted in a low phase. Start codes follow
@@ -910,8 +989,9 @@ module ate_tb;
   endtask
 
   // A session aborted with clk_tst parked, two edges before an overrun (even seeds) or in
-  // mid-shift (odd seeds), and the next session entered before the restart. The ended event acts
-  // only at the third edge after the restart.
+  // mid-shift (odd seeds), and the next session entered before the restart. The ended event
+  // resets the framer from the first edge after the restart, and the running flag of the
+  // aborted session must not be seen after the event.
   task automatic test_ended_parked();
     configure(0, 12, 16, 3, 0);
     enter_session(1);
@@ -925,16 +1005,48 @@ module ate_tb;
     tst_run = 1'b0;
     #(tst_half / 2);
     started = 0;
+    mark_strobes();
     running_grace = 64'h7fff_ffff_ffff_ffff;
     @(posedge clk_sys);
     abort_now = 1;
     @(posedge clk_sys);
     abort_now = 0;
     wait (session_over);
+    running_grace = ended_time + SYS_PERIOD;
     drop_request = -1;
     sys_ticks($urandom_range(20, 2));
     configure(0, 9, 15, 3, 0);
     restart_session(-1, 0);
+  endtask
+
+  // A session aborted early in a shift of period 1 with clk_tst running, so that E, the edge
+  // that samples the ended event, comes before the last shift pulse. The framer must be idle from
+  // the first edge after E. The next session is entered at E + 2, start codes up to the fourth
+  // edge after E + 1 are ignored, and the fifth starts the session. A later abort would leave the
+  // period's capture request in flight at E, which the early ENTERED would pass on.
+  task automatic test_ended_clocked();
+    int abort_offset;
+    configure(0, 30, 20, 4, 0);
+    abort_offset = 4 + $urandom_range(3);
+    enter_session(1);
+    wait (started && n == c + 1 + period_len + abort_offset);
+    mark_strobes();
+    @(posedge clk_sys);
+    abort_now = 1;
+    @(posedge clk_sys);
+    abort_now = 0;
+    wait (session_over);
+    @(posedge clk_sys);
+    started = 0;
+    quiet_until = n;
+    running_grace = $time;
+    @(posedge clk_sys);
+    code_from = n + 2;
+    code_to = n + 4;
+    start_floor = n + 5;
+    run_armed_session(0);
+    start_floor = 0;
+    check_strobes();
   endtask
 
 
@@ -988,8 +1100,11 @@ module ate_tb;
       "round_trip": test_round_trip();
       "power_up_parked": test_power_up_parked();
       "tester_reset_parked": test_tester_reset_parked();
-      "system_reset_parked": test_system_reset_parked(1, seed_entry());
-      "system_reset_running": test_system_reset_parked(0, -1);
+      "system_reset_parked": test_system_reset_parked(seed_entry());
+      "system_reset_running": test_system_reset_parked(-1);
+      "system_reset_held": test_system_reset_held();
+      "system_reset_clocked": test_system_reset_clocked();
+      "ended_clocked": test_ended_clocked();
       "tester_reset_entered": test_tester_reset_entered();
       "ended_parked": test_ended_parked();
       default: error($sformatf("unknown test %s", test_name));
