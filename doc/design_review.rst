@@ -11,7 +11,8 @@ launch-on-shift, staggered-shift and test-point work as landed, and of a CI run
 of it, added L6 to L10. L11 was raised in the design of the shared generator, L12 and L13 in that of
 memory BIST. A review of the memory BIST RTL as landed, of its synthesis and of
 its gate-level run added L14 to L16. Running the block at its ports against the
-specification, and reading its constraints, added L17 to L20.
+specification, and reading its constraints, added L17 to L20, and later L21
+to L23.
 The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
@@ -605,8 +606,8 @@ each failing case, its severity, the fix and the test or run that covers it.
        (7,812.5 ps) in floating point. No test ran the specified period.
      - low
      - Each dom_clk level is held to the clk_sys level in which it starts,
-       both measured in whole time steps, and the gap between a rising-phase
-       and a falling-phase pulse to the whole measured period.
+       both measured in whole femtoseconds (see L23), and the gap between a
+       rising-phase and a falling-phase pulse to the whole measured period.
      - make test-unit-occ (the _64mhz tests), make test-top (run_slice_64mhz).
    * - L18
      - An ABORT whose x0 fell one or two edges after the last unload of an
@@ -642,3 +643,44 @@ each failing case, its severity, the fix and the test or run that covers it.
        of the period kept.
      - make synth and make pnr (tdo setup slack 11.59 ns slow and 12.11 ns
        fast after routing, against the rising edge).
+   * - L21
+     - An ATE session requested while clk_tst was parked since a tester or
+       system reset never ran. The framer's resets were caught
+       asynchronously but passed on through plain clk_tst stages, so the
+       framer took them at the first edges after the restart, ran from its
+       earlier state for one or two edges (a spurious overrun or done), and
+       came out of reset waiting for a fall of ENTERED that the new session
+       never had. The start code was ignored until STOP.
+     - high
+     - The clk_tst copies of rst_tst_n and of the system reset rise at once
+       (wtn_rst_sync with ASSERT_AT_ONCE) and still fall on the fourth
+       clk_tst edge after the reset. After any reset the framer is armed by
+       ENTERED, which the ended session has cleared before the framer leaves
+       the reset.
+     - make test-unit-ate (power_up_parked, tester_reset_parked,
+       system_reset_parked, tester_reset_entered, system_reset_clocked),
+       make test-top (ate_parked_reset_1 to ate_parked_reset_16), make formal
+       (wtn_fv_rst_sync).
+   * - L22
+     - The ended event of a session that ended with clk_tst parked reached
+       the framer only at the third edge after the restart, so the next
+       session saw COMP_STATUS.RUNNING set at ENTERED, and a framer held in a
+       capture cycle raised an overrun that ended it. A system reset with
+       clk_tst parked likewise left the running flag visible until the
+       restart.
+     - medium
+     - The ended event is taken as a third reset that rises at once, and the
+       system domain ignores the framer's flags that the ended event or a
+       system reset finds set until it sees them clear.
+     - make test-unit-ate (ended_parked, ended_clocked,
+       system_reset_running, system_reset_held), make test-top
+       (ate_parked_end_abort, ate_parked_end_stop, ate_parked_sys_shift).
+   * - L23
+     - Built with a time unit of 1 ns, as is usual, wtn_occ_inv_chk stopped a
+       legal run at 64 MHz, because $time read the 7,812 and 7,813 ps clk_sys
+       levels as 7 or 8 ns.
+     - low
+     - The checker takes every time from $realtime in whole femtoseconds,
+       and refuses to run when the precision cannot resolve 1 ps.
+     - make test-unit-occ (the occ bench's _64mhz tests built with the RTL
+       on a 1 ns unit).

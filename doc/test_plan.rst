@@ -107,6 +107,14 @@ wtn_occ           make test-unit-occ          Pulses per group, phases, trains, 
                                               test runs again as <test>_64mhz with clk_sys
                                               at 15,625 ps, high for 7,813 ps and low for
                                               7,812 ps, where the others use 15,624 ps.
+wtn_occ, 1 ns     make test-unit-occ          The 33 _64mhz tests again, with the RTL and the
+                                              bound checkers built on a 1 ns time unit with
+                                              1 ps precision, while the testbench keeps its
+                                              own 1 ps unit (dv/unit/run.sh occ_ns).
+                                              wtn_occ_inv_chk holds every dom_clk level and
+                                              the gap between a rising-phase and a
+                                              falling-phase pulse to the measured clk_sys
+                                              levels in this build as well.
 wtn_seq           make test-unit-seq          wtn_seq, wtn_qch and wtn_xctl against the edge-exact
                                               timeline, PREDICT, refusals, aborts, Q-Channel.
                                               Launch-on-shift: windows and PREDICT at C 1 and
@@ -183,6 +191,46 @@ wtn_ate           make test-unit-ate          Framer, PRPG controls and compacto
                                               at stage 8k on step edges and is 0 otherwise. No
                                               clear or step is issued while the framer holds
                                               after an overrun.
+                                              Resets taken with clk_tst parked, from the
+                                              random power-up state of each seed: both
+                                              resets from power-up (power_up_parked), and a
+                                              tester reset of 1 ns to 4 clk_sys cycles
+                                              (tester_reset_parked) or a system reset of 1
+                                              to 4 cycles (system_reset_parked) in
+                                              mid-shift. By seed, the next ENTERED rises
+                                              before the restart or after restart edge 1
+                                              to 6, and system_reset_running raises it
+                                              before the restart. Start codes at the first
+                                              four edges after the restart are ignored, and
+                                              one at the fifth or later must start the
+                                              framer within 8 edges. Every edge after the
+                                              restart is checked, the running flag of the
+                                              interrupted session is never seen after the
+                                              reset, and the only done strobe since the
+                                              park is the new session's own. The same holds
+                                              for a session aborted with clk_tst parked and
+                                              the next one entered before the restart
+                                              (ended_parked), and for a system reset before
+                                              or after the ended event of a session parked
+                                              with its done or overrun flag set, whose
+                                              strobe was taken (system_reset_held). With
+                                              clk_tst running, a system reset of 1 to 4
+                                              cycles in mid-shift or after the done or
+                                              overrun strobe (system_reset_clocked), and an
+                                              abort early in a shift (ended_clocked), leave
+                                              the framer idle from the first edge after the
+                                              reset rises or after the clk_sys edge E that
+                                              samples the ended event. The next session is
+                                              entered at once, its start codes up to the
+                                              fourth edge after the reset ends or after
+                                              E + 1 are ignored, and the fifth starts it.
+                                              A tester reset in a low phase of a running
+                                              clk_tst leaves the framer idle from the next
+                                              edge, start codes from that edge on are
+                                              ignored, one of them sent while ENTERED of
+                                              the interrupted session is still high, and
+                                              the next session starts
+                                              (tester_reset_entered).
 wtn_diag          make test-unit-diag         Scheduling, first failing interval, buffer rows and
                                               freeze, NO_FAIL, INVALID, reads at every row and
                                               out of range, reset with a rerun pending, with
@@ -243,6 +291,50 @@ gate level        make gl (outside CI)        The synthesized netlist in Icarus 
                                               X with clk_tst running and parked
                                               (dv/unit/sync/pulse_x.sh).
 ================  ==========================  ================================================
+
+wtn_ate_chk checks the tester-side resets at every clk_tst edge. A tester
+reset, a system reset or an ended event asserted at that edge, or seen since the
+previous edge, also while clk_tst was parked, must find the framer in reset
+(a_tester_reset_taken, a_system_reset_taken, a_ended_taken), and entered_tst
+equals ENTERED of two edges before (a_entered_current). In clk_sys, ENTERED must
+be low one edge after a system reset or a synchronized tester reset is sampled
+(a_entered_low_after_system_reset, a_entered_low_in_tester_reset), which the
+ATE unit bench's system model and wtn_seq_ate must meet. Bound to the RTL before
+the tester-side copies rose at once, a_tester_reset_taken or
+a_system_reset_taken failed each of the 19 earlier ATE unit tests in its
+power-up reset.
+
+The running, done and overrun flags that the framer still holds when a system
+reset or the ended event comes must not reach the system domain again, and the
+bench checks this from the reset, or from edge E, on. The bugs below are
+deliberate test bugs. Each was applied to a copy of rtl/ and run against all 78
+ATE unit tests.
+
+============================================  ======  ======================================
+Bug in the copy of wtn_ate                    Failed  Tests
+============================================  ======  ======================================
+running not masked while the flags are stale  28      ended_parked, ended_clocked,
+                                                      system_reset_*
+done not masked                               6       system_reset_held, system_reset_clocked
+overrun not masked                            5       system_reset_held, system_reset_clocked
+stale flags set by the system reset only      12      ended_parked, ended_clocked,
+                                                      system_reset_held
+stale flags set by the ended event only       16      system_reset_*
+stale flags cleared at the next clk_sys edge  26      ended_parked, ended_clocked,
+                                                      system_reset_*
+event synchronizer reset by the system reset  17      system_reset_parked,
+                                                      system_reset_running,
+                                                      system_reset_held
+ASSERT_AT_ONCE 0 on u_ended_reset             78      every test, by a_ended_taken
+the same, with a_ended_taken removed          7       ended_clocked, ended_parked
+============================================  ======  ======================================
+
+The earlier wtn_ate, in which the ended event reached the framer through a pulse
+synchronizer, the event synchronizer was reset by the system reset and an ended
+event left the framer waiting for ENTERED low, bound with wtn_ate_chk less
+a_ended_taken, fails 25 of the 78 tests, every seed of ended_parked,
+ended_clocked, system_reset_parked, system_reset_running and system_reset_held.
+Its system_reset_clocked seeds pass.
 
 Top-level tests
 ---------------
@@ -723,6 +815,43 @@ ate_parked_slice      clk_tst parked in a shift of period 1 or 2, at a shift
                       ate_end_abort and no ERR. RUN_SLICE 7 of run_slice_7
                       with clk_tst still parked, and again 0 to 15 cycles
                       after clk_tst restarts, matches the model both times.
+ate_parked_reset_<n>  Seeds 201 to 216 (n = 1 to 16), one random power-up state
+                      each, with clk_tst stopped from power-up. The three
+                      resets rise for 1 ps at time 0, so that their fall
+                      reaches the asynchronously reset flops of the stopped
+                      tester domain, which the simulator resets only on an
+                      event. Three ATE sessions are requested with clk_tst
+                      parked: after the power-up reset, after a tester reset of
+                      4 to 23 cycles whose update comes 8 to 27 cycles later
+                      (in the idle block or ending a session parked in a shift,
+                      from the seed), and after a system reset of 1 to 20
+                      cycles and its lockout. The cases are ate_parked_reset
+                      (every register at its reset value), ate_parked_stagger,
+                      ate_parked_tp and ate_parked_long, all with WARMUP 1, K
+                      at K_MIN and 2 patterns, and with a chain length of 4
+                      apart from ate_parked_long, whose length of 150 leaves
+                      the unload free of X. clk_tst starts 40 or 6 cycles
+                      before the update, or 0 to 120 cycles after the device
+                      sees qreq_n low, and in some sessions parks again after 2
+                      to 9 tester edges for 20 to 49 cycles. ENTERED is read
+                      with RUNNING, OVERRUN, ENDED and REQUESTED clear and
+                      STATUS in PHASE ATE, ate_so is 0 from the first tester
+                      edge after the start up to the start code, which is
+                      sampled at the fifth to eleventh tester edge after that
+                      read, and RUNNING follows. ate_so equals the model on
+                      every care bit, the shift pulses follow the framing
+                      table, and the session ends normally as in
+                      ate_session_basic, with RUNNING kept and no OVERRUN.
+ate_parked_sys_shift  A system reset of 1 to 20 cycles with clk_tst parked in a
+                      shift of a session, then after the lockout a request
+                      with clk_tst started at each of the ten points of
+                      ate_parked_reset_<n>, with the same checks.
+ate_parked_end_abort  An ABORT with clk_tst parked in a shift of period 1,
+                      with the checks of ate_end_abort, so that the ended
+                      event finds clk_tst parked. A new request follows with
+                      clk_tst still parked, started at each of the ten
+                      points, with the checks of ate_parked_reset_<n>.
+ate_parked_end_stop   The same with STOP through COMP_CFG.
 net_sibs              IJTAG_ACCESS with each SIB opened and closed alone, in
                       pairs and all four: a marker shifted behind every scan
                       gives 4 bits plus 46 for each SIB open at the start of
@@ -1129,6 +1258,21 @@ cover                  source-reset hold and in the first
                        destination cycle after a
                        destination reset delivered, and a
                        masked event.
+wtn_fv_rst_sync        From any start state, rst is high in  wtn_rst_sync with CATCH_PULSES     proved
+                       every step with rst_n_in low and up   and ASSERT_AT_ONCE set and STAGES
+                       to the fourth rising edge after       2. clk and rst_n_in free in every
+                       rst_n_in rises, low from that edge    step, so the clock may stop for
+                       on, and falls only in the step of a   any time. An edge in the step
+                       rising edge. After a pulse of any     that releases rst_n_in is not
+                       length since the last edge, rst is    counted.
+                       high in the step before the next
+                       edge and in the step of that edge
+                       (a_pulse_taken).
+wtn_fv_rst_sync        Cover: rst high and rst low in the    As above, 24 steps.                reached
+cover                  first step with rst_n_in high, a
+                       release, and pulses that end before
+                       the next edge, one of them with the
+                       clock stopped for 15 steps.
 wtn_fv_tap             State equal to a reference 1149.1     tck free, trst_n asserted at       proved
                        controller from the testbench         power-up and free afterwards.
                        package, tap_reset in
@@ -1330,7 +1474,24 @@ wtn_fv_prpg            sys_side without ~tst_open                  a_tst_edge_at
                                                                    a_no_move_unopened
 wtn_fv_prpg            reset_now without sys_side                  As above.
 wtn_fv_prpg            inject without step_now                     a_stale_ate_held
+wtn_fv_rst_sync        ASSERT_AT_ONCE 0, the output of the         a_high_in_reset,
+                       earlier design                              a_held_to_fourth_edge
+wtn_fv_rst_sync        output from the first catch flop            a_held_to_fourth_edge,
+                                                                   a_pulse_taken
+wtn_fv_rst_sync        catch flops without their asynchronous set  a_high_in_reset,
+                                                                   a_held_to_fourth_edge
+wtn_fv_rst_sync        first stage fed from the first catch flop   a_held_to_fourth_edge
+wtn_fv_rst_sync        catch flops never cleared                   a_released_at_fourth_edge
+wtn_fv_rst_sync        ~rst_n_in in place of the catch flop at     a_held_to_fourth_edge,
+                       the output                                  a_pulse_taken
 =====================  ==========================================  ========================
+
+The wtn_fv_rst_sync bugs were applied to copies of wtn_rst_sync, the first by
+setting ASSERT_AT_ONCE to 0 on a copy of the proof. With a_held_to_fourth_edge
+and a_pulse_taken taken out of a copy of the harness, the last bug failed
+a_falls_on_edge as well. In that proof a rising edge in the step that releases
+rst_n_in is not counted among the four, because the model of the asynchronous
+set still takes the set at that edge, as a flop with a removal violation may.
 
 After the move of the mask and train proofs to k-induction and of the
 multi-assertion proofs to abc orpos, five of these bugs were applied again to
@@ -1686,6 +1847,73 @@ and the observation compactor from the constant tables of the documentation, so
 an error in either RTL table is caught there. It takes the space compactor from
 the RTL package, so only the model-based top-level tests catch an error in that
 table.
+
+When the tester-side copies of rst_tst_n and the system reset in wtn_ate came
+to rise at once, the 'new' command gave the changed lines rows 238 to 242. The
+new output of wtn_rst_sync holds no operator of the list, so it has no row.
+wtn_rst_sync.sv grew to 48 lines and got rows 243 to 245 from 'fill', whose
+draw was taken with the runner's own shuf. When the ended event became a reset
+of the framer and the system domain came to drop stale flags, 'new 5a6c962'
+gave rows 246 to 260 to the added lines that had no row. None of rows 238 to
+245 is on a line that this change removed. Rows 40 to 42 moved to lines 167,
+238 and 261 and rows 238 to 242 to lines 87, 88, 100, 101 and 144, with their
+faults unchanged.
+
+====  ========================================================  ===============================
+Row   Line                                                      Test
+====  ========================================================  ===============================
+238   wtn_ate.sv, CATCH_PULSES of u_rst_tst                     unit-ate:tester_reset_parked
+239   wtn_ate.sv, ASSERT_AT_ONCE of u_rst_tst                   unit-ate:tester_reset_parked
+240   wtn_ate.sv, CATCH_PULSES of u_sys_reset_sync              unit-ate:system_reset_parked
+241   wtn_ate.sv, ASSERT_AT_ONCE of u_sys_reset_sync            unit-ate:system_reset_parked
+242   wtn_ate.sv, u_entered_sync held in reset                  unit-ate:power_up_parked
+243   wtn_rst_sync.sv, the sampled reset without CATCH_PULSES   formal:wtn_fv_clk_mux:fast
+244   wtn_rst_sync.sv, the asynchronous set of the catch flops  unit-ate:power_up_parked
+245   wtn_rst_sync.sv, the catch flops cleared by the clock     formal:wtn_fv_rst_sync
+246   wtn_ate.sv, ended_sys set in a system reset               unit-ate:system_reset_clocked
+247   wtn_ate.sv, ended_sys_n not inverted                      unit-ate:ended_clocked
+248   wtn_ate.sv, CATCH_PULSES of u_ended_reset                 unit-ate:ended_parked
+249   wtn_ate.sv, ASSERT_AT_ONCE of u_ended_reset               unit-ate:ended_clocked
+250   wtn_ate.sv, tst_clear not inverted                        unit-ate:tester_reset_parked
+251   wtn_ate.sv, start taken outside FRAME_IDLE                unit-ate:ended_parked
+252   wtn_ate.sv, u_events_sync held in reset                   unit-ate:ended_parked
+253   wtn_ate.sv, stale flags set by both ends together         unit-ate:system_reset_parked
+254   wtn_ate.sv, stale flags never set                         unit-ate:system_reset_parked
+255   wtn_ate.sv, stale flags cleared on nonzero events         unit-ate:system_reset_parked
+256   wtn_ate.sv, stale flags never cleared                     unit-ate:ended_parked
+257   wtn_ate.sv, running OR-ed with the stale mask             unit-ate:system_reset_running
+258   wtn_ate.sv, done OR-ed with its masks                     unit-ate:system_reset_held
+259   wtn_ate.sv, overrun OR-ed with its masks                  unit-ate:system_reset_held
+260   wtn_ate.sv, overrun passed only in a tester reset         unit-ate:overrun
+====  ========================================================  ===============================
+
+Row 243 is on the branch without CATCH_PULSES, which wtn_fv_rst_sync does not
+read, and wtn_fv_clk_mux fails it through the tester reset of its harness.
+The mutant of row 244 tests rst_n_in high in a block whose event is its falling
+edge. make lint takes it, but the slang front end of Yosys refuses it, so
+wtn_fv_rst_sync ended in a proof error and the row names a unit test. The
+mutants of rows 238 to 242 are stopped by a_tester_reset_taken,
+a_system_reset_taken or a_entered_current of wtn_ate_chk. Run again with the
+earlier wtn_ate_chk, each failed every seed of its test on the bench's own
+checks. Rows 248 and 249 are stopped by a_ended_taken, row 250 by
+a_tester_reset_taken, rows 258 and 259 by a_done_strobe and a_overrun_strobe,
+row 260 by the cycle watchdog, because no overrun ends the session, and the
+others by the bench's own checks.
+
+The mutant of row 246 holds the ended copy one clk_sys cycle past a system
+reset, which delays the framer's release by one clk_tst edge when an edge falls
+in that cycle. system_reset_clocked, whose next session is entered at once,
+failed 5 of its 9 seeds. In the product the reset lockout keeps ENTERED low for
+far longer than four clk_tst edges. The mutants of rows 251, 252 and 256 never
+let a session end with a done strobe. The tests first named for them reached
+only the cycle watchdog, after 300 to 660 s of CPU time, so the rows name
+ended_parked, whose last session is aborted when running does not follow its
+start code.
+
+Every row from 238 to 260 is killed, rows 40 and 42 are still killed by
+unit-ate:overrun, and row 41 is still proved equivalent by pdr:wtn_ate. The 26
+rows took 791 s of CPU time, 42 s of it in the original builds, measured by
+scripts/mutants.py run on these rows with MUTANT_WORKERS=3.
 
 Not covered yet
 ---------------

@@ -365,6 +365,19 @@ TESTS+=(
   "mbist_reset_op 164 $(mbist_case mbist_reset_op) +watchdog=40000"
 )
 
+# ATE requests with clk_tst parked through a power-up, a reset or a session's end. Each
+# ate_parked_reset_<n> starts from the power-up state of its seed, with clk_tst stopped from power-up
+PARKED_CASES="$(ate_case ate_parked_reset parked_case0) $(ate_case ate_parked_stagger parked_case1)"
+PARKED_CASES+=" $(ate_case ate_parked_tp parked_case2) $(ate_case ate_parked_long parked_case3)"
+TESTS+=(
+  "ate_parked_end_abort 217 $PARKED_CASES"
+  "ate_parked_end_stop 218 $PARKED_CASES"
+  "ate_parked_sys_shift 219 $PARKED_CASES"
+)
+for ((seed = 1; seed <= 16; seed++)); do
+  TESTS+=("ate_parked_reset_$seed $((200 + seed)) +tst_static $PARKED_CASES")
+done
+
 # constrained-random seeds of dv/model/gen_random_case.py, one test each;
 # RANDOM_SEEDS, RANDOM_ATE_SEEDS, RANDOM_LOS_SEEDS, RANDOM_PHASE_SEEDS, RANDOM_TP_SEEDS and RANDOM_MBIST_SEEDS set how
 # many, and the argument 'random' selects all of them

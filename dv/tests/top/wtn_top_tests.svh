@@ -91,6 +91,7 @@
   `include "t_phase.svh"
   `include "t_tp.svh"
   `include "t_ate_slice.svh"
+  `include "t_ate_parked_reset.svh"
 
   // one process per test, so that every test compiles into a function of its own
   bit test_go;
@@ -182,6 +183,8 @@
   `WTN_TEST(ate_end_slice_reset, t_ate_end_slice_reset())
   `WTN_TEST(keyon_ate_slice, t_keyon_ate_slice())
   `WTN_TEST(ate_parked_slice, t_ate_parked_slice())
+  `WTN_TESTS({"ate_parked_end_abort", "ate_parked_end_stop"}, t_ate_parked_end())
+  `WTN_TEST(ate_parked_sys_shift, t_ate_parked_sys_shift())
   `WTN_TEST(net_sibs, t_net_sibs())
   `WTN_TEST(net_access, t_net_access())
   `WTN_TEST(net_diag_read, t_net_diag_read())
@@ -246,6 +249,16 @@
     end else if (name_has_prefix("random_ate_")) begin
       test_claimed = 1;
       t_random_ate();
+      finish_test();
+    end
+  end
+
+  // ATE requests with clk_tst parked through a reset, one test name per power-up state
+  initial begin
+    wait (test_go);
+    if (name_has_prefix("ate_parked_reset_")) begin
+      test_claimed = 1;
+      t_ate_parked_reset();
       finish_test();
     end
   end
