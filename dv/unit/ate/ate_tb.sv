@@ -829,6 +829,14 @@ module ate_tb;
     session_over = 1;
   endtask
 
+  // a session restarted after a reset, then one more with clk_tst running
+  task automatic restart_and_follow(input int entry);
+    configure(0, 9, 15, 3, 0);
+    restart_session(entry, 0);
+    configure(2, 5, 16, 2, 0);
+    run_session(2);
+  endtask
+
   // park clk_tst after a falling edge in mid-shift of period 1
   task automatic park_in_shift();
     wait (started && n == c + 1 + period_len + 4 + warmup + 7);
@@ -859,10 +867,7 @@ module ate_tb;
     rst_tst_n = 1'b1;
     wait (session_over);
     sys_ticks($urandom_range(20, 2));
-    configure(0, 9, 15, 3, 0);
-    restart_session(seed_entry(), 0);
-    configure(2, 5, 16, 2, 0);
-    run_session(2);
+    restart_and_follow(seed_entry());
   endtask
 
   // a system reset of 1 to 4 clk_sys cycles in mid-shift with clk_tst parked
@@ -873,10 +878,7 @@ module ate_tb;
     running_grace = 64'h7fff_ffff_ffff_ffff;
     system_reset($urandom_range(4, 1));
     sys_ticks($urandom_range(20, 2));
-    configure(0, 9, 15, 3, 0);
-    restart_session(entry, 0);
-    configure(2, 5, 16, 2, 0);
-    run_session(2);
+    restart_and_follow(entry);
   endtask
 
   // The framer parked holding the done flag (even seeds) or the overrun flag (odd seeds) of a
@@ -906,10 +908,7 @@ module ate_tb;
     end
     system_reset($urandom_range(4, 1));
     sys_ticks($urandom_range(20, 2));
-    configure(0, 9, 15, 3, 0);
-    restart_session(seed_entry(), 0);
-    configure(2, 5, 16, 2, 0);
-    run_session(2);
+    restart_and_follow(seed_entry());
   endtask
 
   // A system reset of 1 to 4 clk_sys cycles with clk_tst running, in mid-shift, after the done
