@@ -163,10 +163,10 @@ side is reset may be lost.
 The JTAG reset reaches clk_sys through wtn_rst_sync with CATCH_PULSES set, which
 catches a trst_n pulse shorter than a clk_sys period in two flops set
 asynchronously and releases it through two plain stages. The clk_tst copies
-of rst_tst_n and of the system reset in wtn_ate also set ASSERT_AT_ONCE, which
-adds the catch flop to the output. They rise at once, so a framer whose clock
-was parked through the reset takes it at its first edge instead of running
-from the state held before it. The JTAG and tester
+of rst_tst_n, of the system reset and of the ended event in wtn_ate also set
+ASSERT_AT_ONCE, which adds the catch flop to the output. They rise at once, so
+a framer whose clock was parked through the reset takes it at its first edge
+instead of running from the state held before it. The JTAG and tester
 control flops that feed the system domain are
 reset asynchronously (see the reset section of the interface specification),
 and the system domain ignores their requests while their synchronized reset is

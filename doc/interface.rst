@@ -1009,13 +1009,13 @@ value until it falls at x0. From x0 on the exit timeline of an LBIST session
 applies, up to qreq_n rising at E = x0 + 11 + RESET_HOLD, so isolation is
 released no later than a + 23. CYCLES counts from edge 0 to E as in
 LBIST. At E, STATUS.DONE, IRQ_STATUS.DONE and COMP_STATUS.ENDED are set and the
-ended event is sent, which resets the framer and the compactor as a tester
-reset does, at the first clk_tst edge after E and also with clk_tst parked,
-until the fourth clk_tst edge after E + 1. A refused request also sends it.
-The framer's running, done and overrun flags that the ended event or a system
-reset finds set are ignored by the system domain until it sees them clear, so
-a session that ended with clk_tst parked passes none of them to the next. STATUS.PASS is never set by an ATE session, because the tester judges the
-responses.
+ended event is sent, which resets the framer and the compactor as a tester reset
+does, at the first clk_tst edge after E and also with clk_tst parked, until the
+fourth clk_tst edge after E + 1. A refused request also sends it. The framer's
+running, done and overrun flags that the ended event or a system reset finds set
+are ignored by the system domain until it sees them clear, so a session that
+ended with clk_tst parked passes none of them to the next. STATUS.PASS is never
+set by an ATE session, because the tester judges the responses.
 
 The framer moves the PRPG only at tester edges of an ATE session. A framer
 left in a warm-up or shift cycle by any end of the session, with clk_tst running
@@ -1266,15 +1266,15 @@ the sequencer in the reset lockout. There a START is refused with
 COMP_STATUS.REFUSED, and a STOP is ignored because no session runs. A JTAG
 reset during the wait tears the word, which is then not delivered.
 
-A system reset also resets the ATE framer and the compactor.
-The system domain's synchronized reset is caught asynchronously in the tester
-domain and acts at once, so the framer and the compactor take it at the first
-clk_tst edge after edge e1 + 1, or at the first edge after clk_tst restarts when
-it was parked, and ate_so is 0 from that edge. The framer leaves this reset at
-the fourth clk_tst edge after the system domain's synchronized reset ends, and
-is armed by the next ENTERED as after a tester reset. A system reset never reaches the framer as an 'ended' event or a
-capture acknowledgment. Such an event on its way to the tester domain when the
-system reset comes may be lost.
+A system reset also resets the ATE framer and the compactor. The system domain's
+synchronized reset is caught asynchronously in the tester domain and acts at
+once, so the framer and the compactor take it at the first clk_tst edge after
+edge e1 + 1, or at the first edge after clk_tst restarts when it was parked, and
+ate_so is 0 from that edge. The framer leaves this reset at the fourth clk_tst
+edge after the system domain's synchronized reset ends, and is armed by the next
+ENTERED as after a tester reset. A system reset never reaches the framer as an
+'ended' event or a capture acknowledgment. Such an event on its way to the
+tester domain when the system reset comes may be lost.
 
 The PRPG's LFSR and scan-in register are cleared at every clk_sys edge of the
 synchronized system reset at which the clock mux is on clk_sys. A reset that
@@ -1291,16 +1291,15 @@ drives ate_so to 0. It does not clear the PRPG, which the framer stops driving.
 The system domain sees the reset through a synchronizer and ends a running ATE
 session through the abort path. An LBIST session is not affected.
 
-Inside the tester domain the reset is caught asynchronously and acts at once,
-so the framer and the compactor take it at the first clk_tst edge after
-rst_tst_n falls, also when clk_tst was parked through the reset, and ate_so is 0
-from that edge. The framer's flags toward the system domain (running, done,
-overrun and the capture request) are cleared at once, also with clk_tst stopped.
-By the time the framer leaves the reset, the system domain has ended the
-interrupted session and cleared ENTERED, so a start code sent while that
-session ends is ignored. The next
-ENTERED arms the framer as usual, also for a session requested while clk_tst
-was parked.
+Inside the tester domain the reset is caught asynchronously and acts at once, so
+the framer and the compactor take it at the first clk_tst edge after rst_tst_n
+falls, also when clk_tst was parked through the reset, and ate_so is 0 from that
+edge. The framer's flags toward the system domain (running, done, overrun and
+the capture request) are cleared at once, also with clk_tst stopped. By the time
+the framer leaves the reset, the system domain has ended the interrupted session
+and cleared ENTERED, so a start code sent while that session ends is ignored.
+The next ENTERED arms the framer as usual, also for a session requested while
+clk_tst was parked.
 
 Like trst_n, every rst_tst_n pulse reaches the system domain, also one shorter
 than a clk_sys period, because the synchronizers of rst_tst_n in both domains
