@@ -58,19 +58,20 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
-| PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
-| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, gate level, layout |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout (routed, fast-corner hold missed on this RTL) |
+| PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout (routed, fast-corner hold missed on this RTL) |
+| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, gate level, layout (routed, fast-corner hold missed on this RTL) |
 
 Every feature of the requirements, release 1.0's and the five of the second
 release, is built and tested at the top level, and the top-level tests meet
 every limit of the specification with memory BIST on. make lint, elab, test,
-coverage, formal and mutants pass in CI, and make synth, make pnr and make gl
-pass on this commit's RTL. This commit is still not called the second release,
-because two defects found in this work remain open (see Known issues): with
-clk_tst stopped through its reset the tester-side reset reaches the ATE framer
-only from the third clk_tst edge, and a system reset alone can put a
-COMP_STATUS word from before it into the tck copy. The new test
+coverage, formal and mutants pass in CI, and make synth and make gl pass on
+this commit's RTL. make pnr does not: the best of two layouts of this RTL routes
+with no DRC or antenna violation and meets setup, but misses fast-corner hold
+on clk_mux_sys by 0.44 ns at the memory test bus outputs (see Known issues). This
+commit is therefore not called the second release, and one defect also remains
+open: a system reset alone can put a COMP_STATUS word from before it into the
+tck copy. The new test
 diag_short_buffer fails through a fault of the testbench's defect model.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
@@ -123,31 +124,28 @@ failure with its own line. A hang is judged by the benches' cycle watchdogs.
 The specification's limit for a CI run is 150 CPU-minutes, so that it ends
 within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. One
 clean-clone .ci/run run of this commit's tests with an empty HOME, packages
-installed included, counted 1,058 passed, 0 failed, with diag_short_buffer
-reported as a known failure. On the 8-core machine, idle but for the run, it
-took 2,226 s of wall time (make ci 2,061 s) and 221.5 CPU-minutes (208.4 user,
-13.1 system), over the limit (see Known issues). Its CPU seconds per suite:
+installed included, counted 1,194 passed, 0 failed, with diag_short_buffer
+reported as a known failure. On the 8-core machine, beside a layout run for
+most of its time, it took 1,553 s of wall time (make ci 1,453 s) and 151.3
+CPU-minutes (136.3 user, 15.0 system), just over the limit (see Known issues).
+Its CPU seconds per suite:
 
 | Suite | CPU s | Suite | CPU s |
 |---|---|---|---|
-| test-top | 5,273 | test-unit-tap | 124 |
-| mutants | 5,264 | test-unit-misr | 100 |
-| formal | 741 | test-ate-model | 89 |
-| test-model | 477 | test-unit-gold | 81 |
-| test-cut | 264 | test-unit-occ | 77 |
-| test-unit-seq | 164 | test-unit-sync | 66 |
-| faultcov | 163 | test-unit-diag | 61 |
-| test-unit-ate, test-unit-mbist | 50, 49 | test-regs, coverage, elab, test-mbist-model, lint | 41, 10, 7, 6, 5 |
+| mutants | 4,164 | test-unit-occ | 76 |
+| test-top | 3,028 | test-unit-misr | 71 |
+| formal | 526 | test-unit-gold | 65 |
+| test-model | 297 | test-ate-model | 51 |
+| test-cut | 167 | test-unit-ate | 49 |
+| test-unit-seq | 113 | test-unit-sync, test-unit-diag | 46, 46 |
+| faultcov | 102 | test-unit-mbist | 38 |
+| test-unit-tap | 84 | test-regs, coverage, elab, test-mbist-model, lint | 30, 7, 6, 4, 4 |
 
-Every suite took 1.7 to 2.0 times the CPU time of the memory BIST closure's
-run of 1,004 tests (116.3 CPU-minutes on 8 cores, 117.6 on 2 cores under
-taskset), test-top 2,632 s and mutants 2,852 s there. The tests added since
-cost far less than that: the new top-level tests take a few seconds each, the
-33 new occ tests add under 10 s, and the 5 new mutant rows about 150 s. The
-same scaling in suites that did not change (test-model, test-cut, faultcov)
-points at the machine, but that was not measured on one machine side by side.
-test-top ran 200 tests. The mutant run took 5,252 s of CPU for its 214 rows,
-1,005 s of it in the original builds.
+The previous recorded run, of 1,058 tests, took 221.5 CPU-minutes. Suites that
+did not change took 1.4 to 1.6 times their figures here in it (test-model 477 s,
+test-cut 264 s, faultcov 163 s), so much of that excess came from the machine,
+which was not measured. test-top ran 218 tests. The mutant run took
+4,151 s of CPU for its 237 rows, 697 s of it in the original builds.
 
 Outside CI, make test-release holds the three 32-slice KEYON runs at PHASE
 0xA, 0x3 and 0xF, which only repeat the coverage of phase_keyon_5 and
@@ -175,6 +173,7 @@ Every figure below was measured by the make target named with it.
 | ABORT write to isolation release with PHASE 0x5, x0 at every edge of a shift window and its transitions | 13 cycles | 24 | make test-top (phase_abort) |
 | ABORT write to isolation release, every LBIST phase tried | 13 cycles | 24 | make test-top (abort_phases, abort_capture, abort_early) |
 | End cause to isolation release in every ATE phase, clk_tst at 32 or 24 MHz, parked before, or stopping 0 to 20 cycles after the cause: ABORT, STOP, QACTIVE, tester reset, JTAG reset | at most 21, 24, 22, 18 and 23 cycles | 24 | make test-top (ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset, ate_end_jtag_reset) |
+| ATE session requested with clk_tst parked since power-up, a tester reset, a system reset or the end of a session, clk_tst started from 40 cycles before to 120 cycles after the request: ate_so and the shift pulses as the model's, the session ends normally | 78 of 78 sessions | all | make test-top (ate_parked_reset_1 to _16, ate_parked_end_abort, ate_parked_end_stop, ate_parked_sys_shift) |
 | ABORT write to isolation release with clk_tst parked before it | 13 cycles (STOP 16 to 17) | 24 | make test-top (ate_abort_parked) |
 | dom_clk back on clk_sys after an ATE end cause, clk_tst running, parked or stopping at any point | by edge a + 12 | a + 12 (specification) | make test-unit-occ (end_sweep) |
 | Final unload to fault_det | 3 cycles | 8 | make test-top (slice_defects) |
@@ -201,11 +200,11 @@ Every figure below was measured by the make target named with it.
 | System reset of 5 and of 1 cycle during a memory operation of a rising- and a falling-phase memory: bus at 0 from e1 + 2, a CFG_MBIST write set up in the first cycle after the reset, then a RUN_SLICE | bus 0, the write completes at r + 2, the session equals the model's | as specified | make test-top (mbist_reset_op) |
 | Memory BIST: no operation outside the shift pulses of the memory's group, at most one select, the bus 0 without a select, with the sequencer's strobes free | proved unbounded (abc pdr) | proved | make formal (wtn_fv_mbist) |
 | Smallest phase-shifter channel separation | 25,993,016,304,283 PRPG steps | above 4,920,000 | make test-model |
-| Line points of rtl/ reached by the tests | 92.4% (521 of 564) | at least 90% | make coverage |
-| Branch points of rtl/ reached by the tests | 98.8% (814 of 824) | at least 90% | make coverage |
+| Line points of rtl/ reached by the tests | 92.4% (524 of 567) | at least 90% | make coverage |
+| Branch points of rtl/ reached by the tests | 98.8% (818 of 828) | at least 90% | make coverage |
 | Cover statements of the test plan hit | 65 of 65 | every one | make coverage |
-| Formal proofs and covers | 19 proved (18 unbounded, 1 bounded), 5 cover tasks reached; 24 of 24 tasks passed in the clean-clone CI run | all proved or reached | make formal |
-| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 202 killed, 10 proved equivalent (5 by abc pdr, 5 by the equiv passes of Yosys), 2 waived, of 214, in the clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
+| Formal proofs and covers | 20 proved (19 unbounded, 1 bounded), 6 cover tasks reached; 26 of 26 tasks passed in the clean-clone CI run | all proved or reached | make formal |
+| Mutant rows killed by a named test, proved equivalent by a tool, or waived, every RTL file of more than 40 lines with at least three | 225 killed, 10 proved equivalent (5 by abc pdr, 5 by the equiv passes of Yosys), 2 waived, of 237, in the clean-clone CI run | every row killed or proved equivalent, at most two waived | make mutants |
 
 Fault coverage counts every gate output and fan-out branch of the core under
 test's capture netlist, uncollapsed, and treats the three masked chains as
@@ -269,12 +268,12 @@ None of these targets is part of CI.
 
 | Figure (make synth) | Shared-PRPG RTL | Memory BIST RTL as first landed | This commit's RTL |
 |---|---|---|---|
-| Cells after synthesis, RAM macros included | 37,693 | 86,617 | 51,591 |
-| Buffers, share of the cells | 9,561 (25.4 %) | 44,719 (51.6 %) | 13,206 (25.6 %) |
-| Flops | 4,961 | 6,479 | 6,139 |
-| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 | 1,000,676 um2 |
-| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns | 3.54 / 14.79 / 12.23 ns |
-| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns | 8.90 / 5.18 / 20.92 ns |
+| Cells after synthesis, RAM macros included | 37,693 | 86,617 | 51,785 |
+| Buffers, share of the cells | 9,561 (25.4 %) | 44,719 (51.6 %) | 13,283 (25.6 %) |
+| Flops | 4,961 | 6,479 | 6,140 |
+| Area after synthesis, of which the three RAM macros 280,000 um2 | 827,457 um2 | 1,330,421 um2 | 1,006,416 um2 |
+| Setup slack before placement (ideal clocks, slow corner), clk_sys / clk_tst / tck | 3.47 / 14.79 / 29.56 ns | 2.59 / 14.62 / 29.40 ns | 3.38 / 14.77 / 12.23 ns |
+| Setup slack before placement (slow corner), clk_mux_sys / clk_mux_sys_fall / clk_mux_tst | 10.48 / 5.18 / 20.88 ns | 8.39 / 5.19 / 20.71 ns | 8.91 / 5.18 / 20.72 ns |
 
 The tck figure of this commit's RTL is the tdo path, launched at the falling
 tck edge and now timed to the rising edge that captures it, 31.25 ns less the
@@ -333,14 +332,14 @@ unparsed statement, a missing netlist or a netlist without flops also fails it.
 | Figure (syn/check_clocks.py) | Memory BIST RTL as first landed | This commit's RTL |
 |---|---|---|
 | Clock nets | 21 | 25 |
-| Clock pins driven straight by a clock port or clock cell | 6,014 | 6,152 |
+| Clock pins driven straight by a clock port or clock cell | 6,014 | 6,153 |
 | Faults | 491 | 0 |
 
 The 491 faults were the 247 falling-edge clk_sys flops behind an inverter that
 abc mapped, 232 mux-clock pins behind abc's OR and buffers, three falling-edge
 flops of tck and clk_tst behind abc inverters, four dom_clk buffers from
-insbuf and five clock nets that entered abc cells. This commit's 6,150 clock
-pins are 6,139 flops, 10 clock gates and 3 A_CLK pins.
+insbuf and five clock nets that entered abc cells. This commit's 6,153 clock
+pins are 6,140 flops, 10 clock gates and 3 A_CLK pins.
 
 make gl runs the synthesized netlist in Icarus, started from X, with the
 kit's functional RAM model, and checks every control output for unknown values
@@ -364,10 +363,10 @@ of reset. Last it runs wtn_sync_pulse and wtn_ate alone as netlists from X with
 clk_tst running and parked. dom_so and dom_mb_rdata, the boundaries that the
 design does not own, reach the netlist 50 ps after the clock edge that drives
 them, as the silicon's clock-to-output delay. On the netlist of this commit's
-RTL, from the synthesis of the layout run below, dv/gl/run_gl.sh gave 305
-passed, 0 failed and dv/unit/sync/pulse_x.sh 8 passed, 0 failed. make gl took
-92 CPU-minutes in a new build folder, the core under test's netlists and the
-model cases included, beside the layout. On the memory BIST RTL the same bench
+RTL, the same netlist as the synthesis of the layout run below, dv/gl/run_gl.sh
+gave 305 passed, 0 failed and dv/unit/sync/pulse_x.sh 8 passed, 0 failed. make
+gl took 56 minutes of wall time in a new build folder, the core under test's
+netlists and the model cases included, beside the layout and other test runs. On the memory BIST RTL the same bench
 built in Verilator on the RTL (dv/gl/run_gl.sh --rtl) gave 304 passed, 0
 failed, one check fewer because a two-valued run cannot start unknown, and a
 trace of the MISR, the PRPG state, the scan-in and scan-out registers, the
@@ -395,24 +394,26 @@ declared nets to $isunknown, and the bus and dom_mb_rdata of both netlists are
 then known throughout. The memory BIST sessions added since failed on the old
 netlist too, by the same early pulse on memory 2's group.
 
-make pnr on this commit's RTL and syn/config.mk, on the 1,740 x 1,360.82 um
-die, passed syn/check_pnr.py in one run: every net routed, no router DRC or
-antenna violation, and setup, hold, recovery and removal met at both corners.
-It took 101 minutes on 4 cores beside the gate-level run, and the design area
-is 1,174,059 um2 (53 % of the core). The memory BIST RTL before the tck
-handshake change had left one antenna violation after two attempts on the same
-die and flow settings (net ctrl_if.mbist_status2[24], cumulative Metal2 area
-ratio 228 against 200), so the clean result here comes from a changed netlist
-and placement, not from a changed antenna setting. tdo and tdo_en are timed
-from the falling tck edge to the next rising one (tck setup slack below).
+make pnr was run twice on this commit's RTL, on the 1,740 x 1,360.82 um die,
+each beside other runs, and neither passed syn/check_pnr.py. With syn/ as
+committed (0.45 ns of extra hold margin on clk_mux_sys in syn/pre_cts.tcl) every
+net routed, with no router DRC or antenna violation, and setup, recovery and
+removal were met at both corners, but fast-corner hold on clk_mux_sys missed by
+0.44 ns at 43 endpoints (total -6.28 ns), the worst dom_mb_wdata[21], launched
+from the system reset's synchronizer flop and timed against dom_clk[3]. The run
+took 73 minutes on 4 cores and the design area is 1,171,571 um2 (52 % of the
+core). The second run raised that margin to 0.9 ns and stopped in global routing
+with one overflow on Metal5, so syn/pre_cts.tcl keeps 0.45 ns. No ECO was made,
+and the tree holds no ECO script. The layout of the RTL before this change's
+ended-event reset, with the same syn/, passed syn/check_pnr.py in one run.
 
-| Figure (make pnr, this commit's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+| Figure (make pnr, this commit's RTL, best run, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
 |---|---|---|---|---|---|---|
-| Setup slack, ns | 2.24 / 4.57 | 14.98 / 15.36 | 11.59 / 12.11 | 3.17 / 8.16 | 1.08 / 3.49 | 17.47 / 20.10 |
-| Hold slack, ns | 0.31 / 0.16 | 0.40 / 0.15 | 0.43 / 0.18 | 1.62 / 0.28 | 4.90 / 0.27 | 1.27 / 0.37 |
+| Setup slack, ns | 2.43 / 4.84 | 14.97 / 15.36 | 11.61 / 12.12 | 3.76 / 8.41 | 1.57 / 3.49 | 17.89 / 20.28 |
+| Hold slack, ns | 0.30 / 0.13 | 0.41 / 0.15 | 0.46 / 0.19 | 1.74 / -0.44 | 4.52 / 0.11 | 2.00 / 0.80 |
 
-Recovery and removal slack are 5.17 and 0.74 ns at the slow corner, 5.80 and
-0.30 ns at the fast one. The die is 69 rows of 3.78 um taller than the 1,100 um
+Recovery and removal slack are 5.30 and 0.27 ns at the slow corner, 5.85 and
+0.22 ns at the fast one. The die is 69 rows of 3.78 um taller than the 1,100 um
 die on which the block without memory BIST routed, which gives the cells about
 the share of the free core that they had there. The 1,100 um die itself was
 not tried with this RTL. The memory BIST RTL as first landed, with 86,617
@@ -441,10 +442,10 @@ so the routed design is checked against the SDC alone.
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- The clean-clone CI run of this commit took 221.5 CPU-minutes, over the specification's limit of 150. On 2 cores that is about 111 minutes of CPU-bound work, beyond the 100-minute aim and near the 120-minute landing bound. Every suite took 1.7 to 2.0 times its CPU time of the previous recorded run, not in proportion to the tests added, and the cause was not measured. The suites were not made cheaper in this change.
-- make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, and make pnr meets hold at both corners. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
+- make pnr misses on this commit's RTL after two attempts: the best run routes with no DRC or antenna violation and meets setup, recovery and removal, but fast-corner hold on clk_mux_sys misses by 0.44 ns at 43 endpoints (total -6.28 ns, worst dom_mb_wdata[21] from the system reset's synchronizer flop against dom_clk[3]). More hold margin for the repairs before routing (0.9 ns) ended global routing with one overflow. Not tried: an ECO that repairs hold on the routed design, a larger die, or hold margin on the dom_mb_* outputs alone. make synth and make gl pass on the same netlist.
+- The clean-clone CI run of this commit took 151.3 CPU-minutes, just over the specification's limit of 150, beside a layout run for most of its time. The suites were not made cheaper in this change; the tests added here cost about 35 s (occ 1 ns build), 30 s (ate unit tests), 30 s (top-level parked tests) and 2 s (the new proof) of CPU, and the 23 new mutant rows about 800 s.
+- make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, which the routed timing checks, and the best layout of this RTL misses hold only at the clk_mux_sys outputs named above. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
 - diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. The cause is the testbench: its stuck-at defect is forced whenever group 1 is clocked with scan enable low, also in functional operation between sessions, and below chain length 150 the state it leaves reaches the diagnostic unload, where the model starts the rerun from reset. On a copy of the testbench with the force limited to test mode the test passed. The bench is not changed yet, because the tests that pass with the defect would change too, and constrained-random diagnostic cases with a short chain and a defect can meet the same difference.
-- With clk_tst stopped through rst_tst_n and started after its release, the tester-side reset of wtn_ate (u_rst_tst, and u_sys_reset_sync for the system reset) takes its value at the first two clk_tst edges from power-up, because wtn_rst_sync catches the reset in its asynchronous flops but passes it on through plain stages. In a throwaway bench of wtn_ate alone over 200 random power-up states, framer_rst was low at the first edge in 34, and the framer raised done in one state and overrun in another, each reaching the sequencer as a clk_sys pulse. An ATE session entered before the tester first starts clk_tst can therefore end at once as an overrun in a small share of power-ups. Not mended here: the fix changes the reset synchronizer's timing, which needs its own tests and another layout.
 - A system reset alone, with tck running, can cut a COMP_STATUS word in flight that the tck side still takes, and the source can then accept a new word before it sees busy. The old word's acknowledge answers the new one, so a COMP_STATUS value from before the reset reaches the tck copy and the next one is lost until the following refresh. The network answer crossing has the same structure, but the network ignores such an answer because its request is no longer pending. The proof wtn_fv_sync_handshake:stopped_dst therefore assumes that the source reset rises only while the destination reset is high, and fails without that assumption, as the earlier RTL does. Found by the proof, present before the tck handshake change, not mended.
 - wtn_sync_handshake's settling register: a fault that makes it one stage short is caught only by the proof stopped_dst, because the source's request flop must power up set and still be high at the first tck edge, which no simulation bench reaches. A fault that sets SRC_ASYNC_RESET on the two clk_sys-to-tck crossings survived the sync and tap benches; its lines predate the mutant draw of this change, so it has no row.
 - Every top-level test except run_slice_64mhz runs clk_sys at 15,624 ps, 1 ps short of 64 MHz. In the top-level bench only the LBIST pulse rules follow the measured clk_sys levels; the ATE phase checks and the memory test bus rules still assume two equal levels. The committed 64 MHz tests run only the high level 1 ps longer than the low one.
@@ -465,7 +466,7 @@ that fail on purpose and do not fail CI.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
 - Shared PRPG: ATE channel data encoded for release 1.0's decompressor loads other values on this RTL and must be encoded again. The pattern format, COMP_CFG and the tester cycle numbering are unchanged. The encoding figure is 100.0% at WARMUP = 7 as at 8 on this cube set, so it does not separate the two; the rank check of make test-ate-model does.
 - Shared PRPG mutants: the changed lines of wtn_top, wtn_occ and wtn_ate carry no operator of the fixed list and have no row. Rows 200 to 202 (entries of the phase-shifter table) are caught because the misr bench reads the table from the constant tables document.
-- The final report of this commit's first layout attempt lists 392 driver pins above the platform's maximum fanout of 8: 383 clock-tree leaf buffers (up to 24 loads) and 9 logic cells (up to 44). syn/check_pnr.py does not check fanout, and setup, hold and the other timing checks are met with them.
+- The final report of an earlier commit's first layout attempt lists 392 driver pins above the platform's maximum fanout of 8: 383 clock-tree leaf buffers (up to 24 loads) and 9 logic cells (up to 44). syn/check_pnr.py does not check fanout, and setup, hold and the other timing checks were met with them.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
 - After a source reset of wtn_sync_pulse a second event must wait for the fourth destination edge after the first source edge out of the reset, or the two toggles cancel. The ATE never sends two events in that time. This is reasoned, not tested.
@@ -479,7 +480,10 @@ that fail on purpose and do not fail CI.
 - Staggered shift: the reference model has no timing, so the falling-edge shift and unload are checked only by the unit benches and the top-level monitor, all zero-delay. Two interlock terms of wtn_occ (no rising enable in a cycle with a falling one, no falling shift during a capture strobe) act only if the sequencer breaks its own spacing, so no test reaches them, and the term that keeps the falling gate shut while the mux may leave clk_sys is caught only by the phase proof. The falling gate's latch powers up unknown, so a dom_clk port can be held high, not low as before, until the mux output's first high phase in the power-up reset. The capture-train proof stays at PHASE = 0, because it has one clock. wtn_misr clocks all 160 falling-edge sample flops on every falling edge, also for rising-phase groups. The SDC leaves the domain 30 % of the half period (2.3 ns) on the dom_si path of a falling-phase group, because with a whole period's share the first layout could not meet both that setup and the hold that dom_si needs against the rising-phase clocks.
 - The unit benches of seq, misr and tap run their heavy tasks in processes of their own, which changed the order of the random draws in a time step, so each seed of those benches now draws other stimulus than before. The seq bench then showed a wrong expectation of its own (STATUS.ABORTED for an abort one or two edges before the undisturbed x0, which the specification sets), corrected to the specification. Mutant row 36 was no longer killed by ate_wake seed 48 and now names ate_overrun. Rows whose tests changed stimulus were run again over the whole table (see Measured results).
 - The lemma assertions of the k-induction proofs wtn_fv_mask and wtn_fv_occ train have no simulation twins, because each compares two copies or the design with the proof's reference, which one simulation cannot do.
-- Verilator starts an asynchronous reset only on its edge. In the tap bench, whose flops power up at random values, a tap_reset flop that powers up high gives the request flop of the COMP_CFG handshake no rising reset edge, so with tck parked that flop keeps its random value, where silicon would hold it reset. trst_static checks that flop with trst_n low and so passes or fails by the seed's power-up draw: seed 12 failed once two tests were added to the bench, and they were taken out again. The bench's seeds therefore depend on the bench's code.
+- ATE framer resets: after a tester reset, a system reset or the ended event the framer is armed by ENTERED without waiting for it to fall. That rests on the system domain clearing ENTERED within three clk_sys edges of a tester reset, at the first edge of a system reset and at least 11 cycles before the ended event, while the framer leaves each reset at the fourth clk_tst edge after it ends, with clk_tst at most 32 MHz and clk_sys at 64 MHz. This is reasoned and tested (the ate bench's tester_reset_entered sends start codes from the edge after a tester reset while ENTERED is still high), not proved. The three tester-side resets of the framer rise asynchronously to a running clk_tst, so a reset rising close to an edge can leave framer flops metastable at that edge. The reset holds for four more edges, and the running, done and overrun flags are cleared at once by a tester reset or ignored by the system domain after a system reset or the ended event, so such an edge reaches no flag that the system domain uses. Metastability is not simulated.
+- ATE framer resets, tests: the top-level tests ate_parked_* find ENTERED by polling over APB, so they check the rule that the framer is armed within four tester edges of ENTERED only loosely; the ate unit bench sends the start code at the fourth edge and checks it exactly. At chain length 4 the model marks every unloaded bit X, so three of the four parked cases compare ate_so only on masked channels and zero lines, and ate_parked_long (chain length 150) carries 2,928 care bits per session. In the ate bench a capture request still in flight at the ended event reached a next session entered two cycles after it, which the product cannot do because ENTERED rises far later, so ended_clocked aborts early enough to avoid it.
+- wtn_occ_inv_chk refuses to run when the time precision cannot resolve 1 ps. Under Verilator that check sees the precision of the whole simulation, not the checker's own, and the measurements depend on the same global precision, so a build that gives only the testbench 1 ps precision still measures exactly. Levels copied from clk_tst are held only to the clk_sys level in which they start, so a tester level shortened by 1 ps is not caught. The 1 ns build runs in the occ unit bench only, not at the top level, and the mutant runner uses the 1 ps build.
+- Verilator starts an asynchronous reset only on its edge. The ate_parked_reset_* tests therefore raise the three resets for 1 ps at time 0, so that their fall reaches the asynchronously reset flops of the stopped tester domain, and the ate bench's power_up_parked does the same. In the tap bench, whose flops power up at random values, a tap_reset flop that powers up high gives the request flop of the COMP_CFG handshake no rising reset edge, so with tck parked that flop keeps its random value, where silicon would hold it reset. trst_static checks that flop with trst_n low and so passes or fails by the seed's power-up draw: seed 12 failed once two tests were added to the bench, and they were taken out again. The bench's seeds therefore depend on the bench's code.
 - No mutant row is proved by eqy any more: rows 25, 47, 54 and 105 moved from eqy (240 to 784 s of CPU time each) to the equiv passes of Yosys (1 to 3 s), where the requirements name eqy or mcy.
 - Metastability is not simulated. The synchronizer latencies of the specification (capture handshake, clock switches, K_MIN margin) rest on the worst case by reasoning and on simulation with random clock phases.
 - Icarus Verilog 13 does not parse the named assignment patterns of the struct constants in wtn_pkg, so the RTL does not run in Icarus. The synthesized netlist does.
