@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs one unit bench: dv/unit/run.sh UNIT [--build-only] [test ...]
 # Tests come from dv/unit/UNIT/tests.txt, those of occ_ns (the occ bench with the
-# rtl on a 1 ns unit) from dv/unit/occ/tests_ns.txt. Failures listed in
+# rtl on a 1 ns unit) are the _64mhz tests of occ. Failures listed in
 # dv/known_issues.txt are reported as known and do not fail the run. A test stopped
 # by its CPU-time limit or by the wall-clock backstop always fails.
 set -u
@@ -40,7 +40,8 @@ case $unit in
     checkers=(wtn_occ_chk wtn_occ_inv_chk wtn_sync_chk)
     bench=(dv/unit/occ/occ_tb.sv)
     top=occ_tb
-    tests=dv/unit/occ/tests_ns.txt
+    tests=$build/tests.txt
+    grep '_64mhz' dv/unit/occ/tests.txt >"$tests"
     timescale=1ns/1ps
     # its tests take a few seconds in all, far less than an optimized c++ build
     opt=-O0
