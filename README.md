@@ -172,7 +172,7 @@ Every figure below was measured by the make target named with it.
 | Domain flops clocked on one clk_sys edge in shift, most on any edge, PHASE 0x0 / 0x5 | 24,017 / 12,017 | none in the requirements | make test-top (phase_slice) |
 | ABORT write to isolation release with PHASE 0x5, x0 at every edge of a shift window and its transitions | 13 cycles | 24 | make test-top (phase_abort) |
 | ABORT write to isolation release, every LBIST phase tried | 13 cycles | 24 | make test-top (abort_phases, abort_capture, abort_early) |
-| End cause to isolation release in every ATE phase, clk_tst at 32 or 24 MHz, parked before, or stopping 0 to 20 cycles after the cause: ABORT, STOP, QACTIVE, tester reset, JTAG reset | at most 21, 24, 22, 18 and 23 cycles | 24 | make test-top (ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset, ate_end_jtag_reset) |
+| End cause to isolation release in every ATE phase, clk_tst at 32 or 24 MHz, parked before, or stopping 0 to 20 cycles after the cause: ABORT, STOP, QACTIVE, tester reset, JTAG reset | at most 21, 24 (STOP counted as the note below the table says), 22, 18 and 23 cycles | 24 | make test-top (ate_end_abort, ate_end_stop, ate_end_wake, ate_end_tst_reset, ate_end_jtag_reset) |
 | ATE session requested with clk_tst parked since power-up, a tester reset, a system reset or the end of a session, clk_tst started from 40 cycles before to 120 cycles after the request: ate_so and the shift pulses as the model's, the session ends normally | 78 of 78 sessions | all | make test-top (ate_parked_reset_1 to _16, ate_parked_end_abort, ate_parked_end_stop, ate_parked_sys_shift) |
 | ABORT write to isolation release with clk_tst parked before it | 13 cycles (STOP 16 to 17) | 24 | make test-top (ate_abort_parked) |
 | dom_clk back on clk_sys after an ATE end cause, clk_tst running, parked or stopping at any point | by edge a + 12 | a + 12 (specification) | make test-unit-occ (end_sweep) |
@@ -229,9 +229,10 @@ One proof of make formal is bounded: the ABORT to isolation release of wtn_seq
 with wtn_qch and wtn_xctl, to 80 edges at CHAIN_LEN 1 or 2, 16 patterns and up
 to 2 slices, which does not reach an abort at a slice boundary. The others are
 unbounded. The
-STOP figure of the ATE row is counted from the first clk_sys edge after the tck
-edge that takes the update, one or two edges earlier than the specification's
-edge a, so against the specification it is at most 23.
+STOP figure of the ATE end-cause row is counted from the first clk_sys edge
+after the tck edge that takes the update, four edges before the specification's
+edge a, at which the system domain takes the delivered STOP, so against the
+specification isolation is released at a + 20 at most.
 Outside CI, make test-top-random SEEDS=200 ATE_SEEDS=40 passed 239 of 240
 seeds. The one failure, ATE seed 18, was a bound checker that judged the
 clock-stop force one edge late (design review R33). With the checker corrected
