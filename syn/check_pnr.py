@@ -4,9 +4,9 @@
 
 usage: syn/check_pnr.py [build folder, default $BUILD or build]
 
-Fails, printing every reason, on a missing report or section, an unrouted net, a router DRC
-violation, an antenna violation, or negative setup, hold, recovery or removal slack of any
-clock at the slow or fast corner. A report it cannot parse is a failure, never a pass.
+Fails, printing every reason, on a missing report or section, a driven net whose extracted
+wiring the timing did not read, an unrouted net, a router DRC violation, an antenna violation,
+or negative setup, hold, recovery or removal slack of any clock at the slow or fast corner. A report it cannot parse is a failure, never a pass.
 """
 
 import os
@@ -103,6 +103,12 @@ def main():
             if re.match(r'(\[ERROR|Error:)', line):
                 failures.append(f'timing report: {line.strip()}')
         slack_tables(timing, failures, figures)
+        # the slacks count only with the extracted wiring on every driven net
+        unannotated = count_line(timing, r'^check unannotated drivers (\d+)$',
+                                 'extracted-wiring', failures)
+        if unannotated:
+            failures.append(f'{unannotated} driven nets without extracted wiring in the timing')
+        figures.append(f'driven nets without extracted wiring {unannotated}')
         unrouted = count_line(timing, r'^check unrouted nets (\d+)$', 'unrouted net', failures)
         if unrouted:
             failures.append(f'{unrouted} unrouted nets')

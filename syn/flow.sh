@@ -63,8 +63,34 @@ switch -glob $database {
   1_* {}
   5_route - 6_final {
     set_propagated_clock [all_clocks]
+    # extract_parasitics fills the database only: STA times the routed wires once the
+    # extraction is written out and read back, as the flow's own final report does
     define_process_corner -ext_model_index 0 X
     extract_parasitics -ext_model_file \$::env(RCX_RULES)
+    write_spef \$::env(RESULTS_DIR)/$database.spef
+    read_spef \$::env(RESULTS_DIR)/$database.spef
+    # drivers of a net with a load whose wiring STA does not have
+    sta::redirect_string_begin
+    report_parasitic_annotation -report_unannotated
+    set annotation [sta::redirect_string_end]
+    set unannotated 0
+    foreach line [split \$annotation "\n"] {
+      set name [string trim \$line]
+      if {\$name eq "" || [string match "Found *" \$name]} continue
+      set pins [get_pins -quiet \$name]
+      if {[llength \$pins]} {
+        set net [get_nets -quiet -of_objects \$pins]
+      } else {
+        set net [get_nets -quiet \$name]
+      }
+      if {[llength \$net] == 0 || \$net eq "NULL"} continue
+      set ends [expr {[llength [get_pins -quiet -of_objects \$net]] + [llength [get_ports -quiet -of_objects \$net]]}]
+      if {\$ends >= 2} {
+        incr unannotated
+        if {\$unannotated <= 20} { puts "unannotated driver \$name" }
+      }
+    }
+    puts "check unannotated drivers \$unannotated"
   }
   default {
     set_propagated_clock [all_clocks]
