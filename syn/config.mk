@@ -79,13 +79,15 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
 # timing repair
-# syn/pre_cts.tcl adds hold margin at the RAM macros and the dom_clk outputs for the repairs
-# before detailed routing, and syn/post_grt.tcl takes it away again
+# syn/pre_cts.tcl adds hold margin at the RAM macros and on clk_mux_sys for the repairs
+# before detailed routing, and syn/post_grt.tcl repairs once more and takes it away again
 export PRE_CTS_TCL = $(SYN_DIR)/pre_cts.tcl
 export TNS_END_PERCENT = 100
-# routed wiring took 0.23 ns of hold slack off the clock-mux paths after
-# repair had met a 0.2 ns margin, and the flow repairs hold before routing only
+# The repairs see estimated wiring. Timed on the extracted wiring after routing, a layout
+# of this block had up to 0.25 ns less hold slack and up to 0.20 ns less setup slack than
+# the estimate after global routing gave, so both repairs keep 0.3 ns.
 export HOLD_SLACK_MARGIN = 0.3
+export SETUP_SLACK_MARGIN = 0.3
 
 # antennas
 # The repair after global routing at the plain ratio can leave violations that show only after
