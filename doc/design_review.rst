@@ -12,7 +12,8 @@ of it, added L6 to L10. L11 was raised in the design of the shared generator, L1
 memory BIST. A review of the memory BIST RTL as landed, of its synthesis and of
 its gate-level run added L14 to L16. Running the block at its ports against the
 specification, and reading its constraints, added L17 to L20, and later L21
-to L23.
+to L23. Reading the routed layout's timing against its extracted wiring added
+L24.
 The table keeps
 each failing case, its severity, the fix and the test or run that covers it.
 
@@ -641,8 +642,8 @@ each failing case, its severity, the fix and the test or run that covers it.
      - medium
      - The output delays refer to the rising tck edge, with the 30 % share
        of the period kept.
-     - make synth and make pnr (tdo setup slack 11.59 ns slow and 12.11 ns
-       fast after routing, against the rising edge).
+     - make synth and make pnr (tdo setup slack 11.31 ns slow and 11.96 ns
+       fast after routing, on the extracted wiring, against the rising edge).
    * - L21
      - An ATE session requested while clk_tst was parked since a tester or
        system reset never ran. The framer's resets were caught
@@ -684,3 +685,19 @@ each failing case, its severity, the fix and the test or run that covers it.
        and refuses to run when the precision cannot resolve 1 ps.
      - make test-unit-occ (the occ bench's _64mhz tests built with the RTL
        on a 1 ns unit).
+   * - L24
+     - The timing of make pnr extracted the routed wiring but never gave it
+       to the timer, so every routed layout was timed with pin loads and no
+       wires. The layout of this RTL reported a fast-corner hold miss of
+       0.44 ns on clk_mux_sys that its wiring removes, and hid slow-corner
+       setup misses of up to 0.72 ns on the dom_si outputs of the
+       falling-phase groups.
+     - high
+     - The timing step writes the extraction to SPEF and reads it back, and
+       syn/check_pnr.py fails on any driven net without extracted wiring.
+       The repairs keep 0.3 ns of setup and hold margin, repair once more
+       after the antenna repairs, and add hold margin of 0.3 ns at the RAM
+       macros and 0.15 ns on clk_mux_sys.
+     - make pnr (syn/check_pnr.py: 3 setup failures on the earlier layout,
+       60,934 driven nets without wiring with the earlier timing step, and a
+       pass on the new layout).

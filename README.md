@@ -58,20 +58,17 @@ written by hand. The specification is doc/interface.rst.
 | APB4 register file with a second port for the network, C header (sw/wtn_regs.h) | built, tested |
 | Launch-on-shift (second release): CFG_CAPTURE.LAUNCH, one capture pulse a period after the last shift, refusals | built, unit, formal and top-level tests, gate level |
 | Staggered chain-group shift (second release): CFG_SHIFT.PHASE, falling-edge shift per group, falling-edge unload sampling, refusals | built, unit, formal and top-level tests |
-| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout (routed, fast-corner hold missed on this RTL) |
-| PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout (routed, fast-corner hold missed on this RTL) |
-| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, gate level, layout (routed, fast-corner hold missed on this RTL) |
+| Per-slice control and observation test points (second release): CFG_TP.TP_ENABLE, 10-word seed records, dom_tp_en per slice and from ATE_TP, observation register into the MISR, DIAG_OBS | built, unit, formal and top-level tests, mutants, gate level, layout |
+| PRPG shared with the decompressor (second release): one LFSR, phase shifter and scan-in register on the clock mux's output for LBIST and ATE, each side's controls gated by the mux state | built, unit, formal and top-level tests, mutants, gate level, layout |
+| Memory BIST (second release): CFG_MBIST, MBIST_MEM, MBIST_MARCH, MBIST_ELEM and MBIST_STATUS, March and address-line tests on the memory test bus within the slices, configuration checks, first failure and progress | built, unit, formal and top-level tests, mutants, gate level, layout |
 
 Every feature of the requirements, release 1.0's and the five of the second
 release, is built and tested at the top level, and the top-level tests meet
 every limit of the specification with memory BIST on. make lint, elab, test,
-coverage, formal and mutants pass in CI, and make synth and make gl pass on
-this commit's RTL. make pnr does not: the best of two layouts of this RTL routes
-with no DRC or antenna violation and meets setup, but misses fast-corner hold
-on clk_mux_sys by 0.44 ns at the memory test bus outputs (see Known issues). This
-commit is therefore not called the second release, and one defect also remains
-open: a system reset alone can put a COMP_STATUS word from before it into the
-tck copy. The new test
+coverage, formal and mutants pass in CI, and make synth, make pnr and make gl
+pass on this commit's RTL, make pnr timed on the routed wiring. One defect
+remains open, so this commit is not called the second release: a system reset
+alone can put a COMP_STATUS word from before it into the tck copy. The new test
 diag_short_buffer fails through a fault of the testbench's defect model.
 The figures below are of this commit's RTL unless a row names release 1.0.
 
@@ -263,8 +260,9 @@ APB4 holds the address from the setup phase through the access phase, and two
 false paths through dom_so between the rising-phase clock and the falling-edge
 sampler and between the falling-phase clock and the rising-edge scan-out
 register, because each sampler only takes the chains of its own phase. make pnr ends with syn/check_pnr.py, which
-fails on a missing or unparsed report, an unrouted net, a router DRC or antenna
-violation, or negative setup, hold, recovery or removal slack at either corner.
+fails on a missing or unparsed report, a driven net whose extracted wiring the
+timing did not read, an unrouted net, a router DRC or antenna violation, or
+negative setup, hold, recovery or removal slack at either corner.
 None of these targets is part of CI.
 
 | Figure (make synth) | Shared-PRPG RTL | Memory BIST RTL as first landed | This commit's RTL |
@@ -364,10 +362,10 @@ of reset. Last it runs wtn_sync_pulse and wtn_ate alone as netlists from X with
 clk_tst running and parked. dom_so and dom_mb_rdata, the boundaries that the
 design does not own, reach the netlist 50 ps after the clock edge that drives
 them, as the silicon's clock-to-output delay. On the netlist of this commit's
-RTL, the same netlist as the synthesis of the layout run below, dv/gl/run_gl.sh
+RTL, byte for byte the netlist of the layout run below, dv/gl/run_gl.sh
 gave 305 passed, 0 failed and dv/unit/sync/pulse_x.sh 8 passed, 0 failed. make
-gl took 56 minutes of wall time in a new build folder, the core under test's
-netlists and the model cases included, beside the layout and other test runs. On the memory BIST RTL the same bench
+gl took 52 minutes of wall time after make synth, the core under test's
+netlists and the model cases included, beside three layout runs. On the memory BIST RTL the same bench
 built in Verilator on the RTL (dv/gl/run_gl.sh --rtl) gave 304 passed, 0
 failed, one check fewer because a two-valued run cannot start unknown, and a
 trace of the MISR, the PRPG state, the scan-in and scan-out registers, the
@@ -395,63 +393,71 @@ declared nets to $isunknown, and the bus and dom_mb_rdata of both netlists are
 then known throughout. The memory BIST sessions added since failed on the old
 netlist too, by the same early pulse on memory 2's group.
 
-make pnr was run twice on this commit's RTL, on the 1,740 x 1,360.82 um die,
-each beside other runs, and neither passed syn/check_pnr.py. With syn/ as
-committed (0.45 ns of extra hold margin on clk_mux_sys in syn/pre_cts.tcl) every
-net routed, with no router DRC or antenna violation, and setup, recovery and
-removal were met at both corners, but fast-corner hold on clk_mux_sys missed by
-0.44 ns at 43 endpoints (total -6.28 ns), the worst dom_mb_wdata[21], launched
-from the system reset's synchronizer flop and timed against dom_clk[3]. The run
-took 73 minutes on 4 cores and the design area is 1,171,571 um2 (52 % of the
-core). The second run raised that margin to 0.9 ns and stopped in global routing
-with one overflow on Metal5, so syn/pre_cts.tcl keeps 0.45 ns. No ECO was made,
-and the tree holds no ECO script. The layout of the RTL before this change's
-ended-event reset, with the same syn/, passed syn/check_pnr.py in one run.
+make pnr passed syn/check_pnr.py on this commit's RTL in one run from a new
+build folder, synthesis included, on the 1,740 x 1,360.82 um die: every net
+routed, no router DRC or antenna violation, and setup, hold, recovery and
+removal met at both corners, timed on the extracted wiring of every driven net.
+make synth and make pnr took 48 minutes on 8 cores, and the design area is
+1,155,247 um2 (52 % of the core). Its synthesized netlist is the one on which
+make gl passed (above). No ECO was made, and the tree holds no ECO script.
 
-| Figure (make pnr, this commit's RTL, best run, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
+| Figure (make pnr, this commit's RTL, slow / fast corner) | clk_sys | clk_tst | tck | clk_mux_sys | clk_mux_sys_fall | clk_mux_tst |
 |---|---|---|---|---|---|---|
-| Setup slack, ns | 2.43 / 4.84 | 14.97 / 15.36 | 11.61 / 12.12 | 3.76 / 8.41 | 1.57 / 3.49 | 17.89 / 20.28 |
-| Hold slack, ns | 0.30 / 0.13 | 0.41 / 0.15 | 0.46 / 0.19 | 1.74 / -0.44 | 4.52 / 0.11 | 2.00 / 0.80 |
+| Setup slack, ns | 0.30 / 4.07 | 14.83 / 15.31 | 11.31 / 11.96 | 1.91 / 8.02 | 0.46 / 3.53 | 17.32 / 20.11 |
+| Hold slack, ns | 0.44 / 0.21 | 0.64 / 0.27 | 0.57 / 0.25 | 1.07 / 0.12 | 5.65 / 0.25 | 1.07 / 0.44 |
 
-Recovery and removal slack are 5.30 and 0.27 ns at the slow corner, 5.85 and
-0.22 ns at the fast one. The die is 69 rows of 3.78 um taller than the 1,100 um
-die on which the block without memory BIST routed, which gives the cells about
-the share of the free core that they had there. The 1,100 um die itself was
-not tried with this RTL. The memory BIST RTL as first landed, with 86,617
-cells, had stopped in global placement on the 1,100 um die and missed setup by
-1.59 ns on prdata[3] after global routing on a 1,799.3 um die.
+Recovery and removal slack are 5.26 and 0.67 ns at the slow corner, 5.92 and
+0.35 ns at the fast one.
 
-make pnr passed on the shared-PRPG RTL, without memory BIST, at the second
-attempt: every net routed, no router DRC or antenna violation, and setup, hold,
-recovery and removal met at both corners, with the smallest margins 1.87 ns of
-setup on clk_mux_sys_fall and 0.12 ns of hold on clk_mux_sys, on the 1,100 um
-die. Release 1.0's layout had a 900 um high die, on which the launch-on-shift
-RTL stopped in global routing with overflow, so the die became 1,100 um high.
+The timing step of make pnr (syn/flow.sh timing 5_route) extracts the routed
+wiring with OpenRCX, writes it to a SPEF file and reads it back, as the flow's
+own final report does, because extract_parasitics alone leaves the wiring in the
+database and not in the timer. Before this commit the step stopped after the
+extraction, so every routed figure of earlier commits, release 1.0's included,
+was timed with pin loads and no wires, and the passes of make pnr reported for
+them do not stand; their routing, DRC and antenna results do. On this RTL's
+layout with the earlier syn/ the missing wiring had turned a layout that meets
+hold (fast-corner clk_mux_sys 0.42 ns with its wiring) into a reported hold
+miss of 0.44 ns, and had hidden setup misses at the slow corner of 0.72 ns on
+clk_mux_sys_fall (dom_si of the falling-phase groups), 0.08 ns on clk_mux_sys
+and 0.03 ns on clk_sys.
 
-The flow repairs hold after clock tree synthesis and after global routing on
-estimated wiring, which gave the clock buffers two to three times the delay
-that extraction gives them after routing. An earlier layout met hold with a
-0.3 ns margin before routing and then missed it by 0.73 ns at the RAM macros'
-data pins (slow corner) and by 0.07 ns at the dom_si outputs (fast corner).
-syn/pre_cts.tcl therefore adds hold margin for those repairs only, 1.0 ns at
-the macros' clock pins, 0.45 ns on clk_mux_sys and 0.3 ns on clk_mux_tst (none
-on clk_mux_sys_fall), and syn/post_grt.tcl removes it before detailed routing,
-so the routed design is checked against the SDC alone.
+The flow repairs setup and hold after clock tree synthesis and after global
+routing on estimated wiring, with 0.3 ns of margin for each (syn/config.mk): on
+its extracted wiring that layout had up to 0.25 ns less hold slack and up to
+0.20 ns less setup slack than the estimate after global routing gave. The
+flow's antenna repair and incremental routes come after its timing repair, and
+in that layout they took slow-corner setup on the estimated wiring from 0.00 to
+-0.52 ns, so syn/post_grt.tcl repairs setup and hold once more after them and
+legalizes and routes the moved cells again. syn/pre_cts.tcl adds hold margin for
+these repairs only, 0.3 ns at the RAM macros' clock pins and 0.15 ns on
+clk_mux_sys, and syn/post_grt.tcl removes it before detailed routing, so the
+routed design is checked against the SDC alone. From the same placement, the
+same flow without that extra margin met setup and missed hold at the macros'
+data pins by 0.19 ns (slow) and 0.08 ns (fast), with fast-corner hold on
+clk_mux_sys at 0.00 ns. A run with the earlier extra margins (1.0, 0.45 and
+0.3 ns) and the second repair was stopped unfinished in detailed routing.
+
+The die is 69 rows of 3.78 um taller than the 1,100 um die on which the block
+without memory BIST routed, which gives the cells about the share of the free
+core that they had there. The 1,100 um die itself was not tried with this RTL.
+The memory BIST RTL as first landed, with 86,617 cells, had stopped in global
+placement on the 1,100 um die.
 
 ## Known issues
 
 Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
-- make pnr misses on this commit's RTL after two attempts: the best run routes with no DRC or antenna violation and meets setup, recovery and removal, but fast-corner hold on clk_mux_sys misses by 0.44 ns at 43 endpoints (total -6.28 ns, worst dom_mb_wdata[21] from the system reset's synchronizer flop against dom_clk[3]). More hold margin for the repairs before routing (0.9 ns) ended global routing with one overflow. Not tried: an ECO that repairs hold on the routed design, a larger die, or hold margin on the dom_mb_* outputs alone. make synth and make gl pass on the same netlist.
+- Layout: the routed timing figures of commits before this one, release 1.0's among them, were taken without the routed wiring (see Synthesis and layout), so no layout of earlier RTL is known to meet timing; none was laid out again. The smallest margins of this commit's layout are 0.12 ns of fast-corner hold on clk_mux_sys and 0.30 ns of slow-corner setup on clk_sys, from one run with one seed.
 - The clean-clone CI run of this commit took 151.3 CPU-minutes, just over the specification's limit of 150, beside a layout run for most of its time. The suites were not made cheaper in this change; the tests added here cost about 35 s (occ 1 ns build), 30 s (ate unit tests), 30 s (top-level parked tests) and 2 s (the new proof) of CPU, and the 23 new mutant rows about 800 s.
-- make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, which the routed timing checks, and the best layout of this RTL misses hold only at the clk_mux_sys outputs named above. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
+- make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, which the routed timing checks and this commit's layout meets. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
 - diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. The cause is the testbench: its stuck-at defect is forced whenever group 1 is clocked with scan enable low, also in functional operation between sessions, and below chain length 150 the state it leaves reaches the diagnostic unload, where the model starts the rerun from reset. On a copy of the testbench with the force limited to test mode the test passed. The bench is not changed yet, because the tests that pass with the defect would change too, and constrained-random diagnostic cases with a short chain and a defect can meet the same difference.
 - A system reset alone, with tck running, can cut a COMP_STATUS word in flight that the tck side still takes, and the source can then accept a new word before it sees busy. The old word's acknowledge answers the new one, so a COMP_STATUS value from before the reset reaches the tck copy and the next one is lost until the following refresh. The network answer crossing has the same structure, but the network ignores such an answer because its request is no longer pending. The proof wtn_fv_sync_handshake:stopped_dst therefore assumes that the source reset rises only while the destination reset is high, and fails without that assumption, as the earlier RTL does. Found by the proof, present before the tck handshake change, not mended.
 - wtn_sync_handshake's settling register: a fault that makes it one stage short is caught only by the proof stopped_dst, because the source's request flop must power up set and still be high at the first tck edge, which no simulation bench reaches. A fault that sets SRC_ASYNC_RESET on the two clk_sys-to-tck crossings survived the sync and tap benches; its lines predate the mutant draw of this change, so it has no row.
 - Every top-level test except run_slice_64mhz runs clk_sys at 15,624 ps, 1 ps short of 64 MHz. In the top-level bench only the LBIST pulse rules follow the measured clk_sys levels; the ATE phase checks and the memory test bus rules still assume two equal levels. The committed 64 MHz tests run only the high level 1 ps longer than the low one.
 - The tap bench's status_power_up seeds (50 to 53, 56, 61, 64 and 81) were picked so that four of them reach the powered-up request in the first round (about one power-up state in eight does). Like the trst_static seeds below, the draws move when the bench's code changes.
-- Synthesis: abc reads a copy of the typical library held at the 50k wire-load model, the bin of the block before memory BIST, where the kit's file would pick the 100k model for this logic area. That is a modelling choice: even 50k gives about three times the platform's signal wire capacitance, and the layout stages time and repair against extracted wiring on the kit's own slow and fast files.
+- Synthesis: abc reads a copy of the typical library held at the 50k wire-load model, the bin of the block before memory BIST, where the kit's file would pick the 100k model for this logic area. That is a modelling choice: even 50k gives about three times the platform's signal wire capacitance, and the layout stages repair against estimated wiring and time the routed design on its extracted wiring, on the kit's own slow and fast files.
 - Memory BIST, testbench: the coefficient memory's collar and fault hooks are compiled for simulation only (WTN_TB_MEM), so the core under test that kyupy simulates, make test-cut and make faultcov are unchanged and do not see the collar. Faults whose first failure depends on the memory's contents are injected only into testbench memories filled with a known word.
 - Memory BIST, checks: the limit of 8 edges from a failing compare is checked on fault_det at the port. The read-stage hold fault is not found by the one-slice sessions that carry it, as the model says, so its one-slice detection is not exercised. The KEYON address-line runs on the 4,096-word memory use CFG_MBIST.STOP_ON_FAIL to keep their CPU time low.
 - Memory BIST, MBIST_STATUS2 during a session (mbist_progress): the position word is compared with the model at the edge of every read, but the specification gives COMPLETE no latency, and the design sets it up to 3 edges after the last tail edge when the last memory is falling-phase. The test therefore accepts COMPLETE from the end of the last item up to the deadline of its last compare (the e + 8 limit of the failure rule). The specification should fix that latency.
@@ -467,7 +473,7 @@ that fail on purpose and do not fail CI.
 - Shared PRPG: the end tests ate_end_slice_host and ate_end_slice_reset draw one phase and one clock condition (clk_tst running or parked) per cause from their seed, so a CI run covers one combination of each; seeds 1 to 6 of both and 1 to 4 of ate_parked_slice were run once outside CI and passed. ate_parked_slice ends the parked session by ABORT, because the specification starts the ATE watchdog only on a clock switch or a capture request. No test plants a stale step inside the generator, which the unit bench's shared_gen test and the proof cover instead.
 - Shared PRPG: ATE channel data encoded for release 1.0's decompressor loads other values on this RTL and must be encoded again. The pattern format, COMP_CFG and the tester cycle numbering are unchanged. The encoding figure is 100.0% at WARMUP = 7 as at 8 on this cube set, so it does not separate the two; the rank check of make test-ate-model does.
 - Shared PRPG mutants: the changed lines of wtn_top, wtn_occ and wtn_ate carry no operator of the fixed list and have no row. Rows 200 to 202 (entries of the phase-shifter table) are caught because the misr bench reads the table from the constant tables document.
-- The final report of an earlier commit's first layout attempt lists 392 driver pins above the platform's maximum fanout of 8: 383 clock-tree leaf buffers (up to 24 loads) and 9 logic cells (up to 44). syn/check_pnr.py does not check fanout, and setup, hold and the other timing checks were met with them.
+- The final report of an earlier commit's first layout attempt lists 392 driver pins above the platform's maximum fanout of 8: 383 clock-tree leaf buffers (up to 24 loads) and 9 logic cells (up to 44). syn/check_pnr.py does not check fanout, and that layout's timing was read without its wiring.
 - A single-edge system reset at power-up now sets dom_test_mode and dom_mem_bypass one edge after the reset, because wtn_xctl sets its entry flag in reset. That was reasoned and tested in two-state simulation (reset_short), not simulated four-valued from X.
 - A rst_sys_n pulse that no clk_sys edge samples raises qreq_n for three edges through the hold flops of wtn_top without resetting the controller. In a session that is a rise of qreq_n without an answer, but such a pulse is outside the specification, which requires the device to be reset with rst_sys_n.
 - After a source reset of wtn_sync_pulse a second event must wait for the fourth destination edge after the first source edge out of the reset, or the two toggles cancel. The ATE never sends two events in that time. This is reasoned, not tested.
@@ -478,7 +484,7 @@ that fail on purpose and do not fail CI.
 - Launch-on-shift: the reference model is zero-delay, so the single-cycle dom_se rule of the specification is not modelled; only the testbench's slow-to-rise defect exercises an at-speed effect. At the top level a LOS window is ended by APB ABORT (los_abort), QACTIVE, the session watchdog and system resets of 1, 2 and 20 cycles (los_qactive, los_watchdog, los_sys_reset_1, _2, _20), each at two windows of one slice, not at a KEYON slice boundary. los_watchdog makes the session late by a testbench force on the shift counter, as the watchdog test does. The specification does not fix dom_se, dom_rst_n and dom_clk at the first two edges of a system reset (e1 and e1 + 1), and the tests check them from e1 + 2. In these tests the slice runs on for those two edges: with e1 = a - 1 the launch pulse comes at e1 + 1 and the domain reset one edge after dom_se falls, and with e1 = a the domain reset follows the rise of dom_se at a + 1. Whether that is acceptable in LOS is not stated. The new lines of wtn_occ have no mutant row, because no operator of the fixed list applies to them; four hand-made faults on them were caught by the unit tests, each run on a copy. The LOS fault coverage uses the patterns of the LOC key-on case, and its launch frame is built by a shift in Python, checked against the model's scan-in stream, not by the scan-path netlist. LOS misses 4,095 faults that LOC detects, not examined.
 - Test points: the gains of the core under test's points are small (stuck-at +0.25 and launch-on-capture +0.32 points at 8,192 patterns), because the faults left are mostly behind the three masked chains and on row-gap selects that launch-on-capture cannot test, and 64 points mend neither. Only flop data and output nets can carry a point, since the core's RTL names no net inside a unit's logic. The group 1 observation points gain nothing and were chosen by COP observability alone, and control points 16 to 31 each gain one transition fault in the analysis. Each control point was judged alone over 2,048 patterns, and the analysis (about 11 minutes) is not part of CI, which only checks that the generated point table is the recorded choice and that both netlists carry it. The fault simulation does not model aliasing in the observation compactor.
 - Test points: a masked observation point's X is kept out of the MISR by a plain AND, and the proof wtn_fv_mask shows that masked points cannot change the signature, but Verilator and the proof are two-valued. Four-valued evidence is the gate-level run (real X on masked points in Icarus) and the model's four-valued MISR. In the top-level tests an X is stood in for by a value that changes at random every cycle. The dom_tp_en timeline is checked by the top-level monitor and by bound assertions under the seq bench; no unit bench drives wtn_xctl alone. Two gating terms of wtn_occ's capture_pulse (functional mode and the clk_sys side of the mux) were taken out as redundant after hand-made faults on them survived every test, because the sequencer never runs a train in functional mode or off clk_sys.
-- Staggered shift: the reference model has no timing, so the falling-edge shift and unload are checked only by the unit benches and the top-level monitor, all zero-delay. Two interlock terms of wtn_occ (no rising enable in a cycle with a falling one, no falling shift during a capture strobe) act only if the sequencer breaks its own spacing, so no test reaches them, and the term that keeps the falling gate shut while the mux may leave clk_sys is caught only by the phase proof. The falling gate's latch powers up unknown, so a dom_clk port can be held high, not low as before, until the mux output's first high phase in the power-up reset. The capture-train proof stays at PHASE = 0, because it has one clock. wtn_misr clocks all 160 falling-edge sample flops on every falling edge, also for rising-phase groups. The SDC leaves the domain 30 % of the half period (2.3 ns) on the dom_si path of a falling-phase group, because with a whole period's share the first layout could not meet both that setup and the hold that dom_si needs against the rising-phase clocks.
+- Staggered shift: the reference model has no timing, so the falling-edge shift and unload are checked only by the unit benches and the top-level monitor, all zero-delay. Two interlock terms of wtn_occ (no rising enable in a cycle with a falling one, no falling shift during a capture strobe) act only if the sequencer breaks its own spacing, so no test reaches them, and the term that keeps the falling gate shut while the mux may leave clk_sys is caught only by the phase proof. The falling gate's latch powers up unknown, so a dom_clk port can be held high, not low as before, until the mux output's first high phase in the power-up reset. The capture-train proof stays at PHASE = 0, because it has one clock. wtn_misr clocks all 160 falling-edge sample flops on every falling edge, also for rising-phase groups. The SDC leaves the domain 30 % of the half period (2.3 ns) on the dom_si path of a falling-phase group, because with a whole period's share the first layout could not meet both that setup and the hold that dom_si needs against the rising-phase clocks (timed, as every layout before this commit's, without the routed wiring).
 - The unit benches of seq, misr and tap run their heavy tasks in processes of their own, which changed the order of the random draws in a time step, so each seed of those benches now draws other stimulus than before. The seq bench then showed a wrong expectation of its own (STATUS.ABORTED for an abort one or two edges before the undisturbed x0, which the specification sets), corrected to the specification. Mutant row 36 was no longer killed by ate_wake seed 48 and now names ate_overrun. Rows whose tests changed stimulus were run again over the whole table (see Measured results).
 - The lemma assertions of the k-induction proofs wtn_fv_mask and wtn_fv_occ train have no simulation twins, because each compares two copies or the design with the proof's reference, which one simulation cannot do.
 - ATE framer resets: after a tester reset, a system reset or the ended event the framer is armed by ENTERED without waiting for it to fall. That rests on the system domain clearing ENTERED within three clk_sys edges of a tester reset, at the first edge of a system reset and at least 11 cycles before the ended event, while the framer leaves each reset at the fourth clk_tst edge after it ends, with clk_tst at most 32 MHz and clk_sys at 64 MHz. This is reasoned and tested (the ate bench's tester_reset_entered sends start codes from the edge after a tester reset while ENTERED is still high), not proved. The three tester-side resets of the framer rise asynchronously to a running clk_tst, so a reset rising close to an edge can leave framer flops metastable at that edge. The reset holds for four more edges, and the running, done and overrun flags are cleared at once by a tester reset or ignored by the system domain after a system reset or the ended event, so such an edge reaches no flag that the system domain uses. Metastability is not simulated.
