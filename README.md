@@ -122,21 +122,21 @@ The specification's limit for a CI run is 150 CPU-minutes, so that it ends
 within 100 minutes on 2 cores, and the aim is 30 minutes on 8 cores. One
 clean-clone .ci/run run of this commit's tests with an empty HOME, packages
 installed included, counted 1,194 passed, 0 failed, with diag_short_buffer
-reported as a known failure. On the 8-core machine, beside a layout run for
-most of its time, it took 1,553 s of wall time (make ci 1,453 s) and 151.3
-CPU-minutes (136.3 user, 15.0 system), just over the limit (see Known issues).
-Its CPU seconds per suite:
+reported as a known failure. On the 8-core machine, with nothing else running,
+it took 1,827 s of wall time (make ci 1,718 s) and 184.4 CPU-minutes (167.7
+user, 16.7 system), over the limit (see Known issues). Its CPU seconds per
+suite:
 
 | Suite | CPU s | Suite | CPU s |
 |---|---|---|---|
-| mutants | 4,164 | test-unit-occ | 76 |
-| test-top | 3,028 | test-unit-misr | 71 |
-| formal | 526 | test-unit-gold | 65 |
-| test-model | 297 | test-ate-model | 51 |
-| test-cut | 167 | test-unit-ate | 49 |
-| test-unit-seq | 113 | test-unit-sync, test-unit-diag | 46, 46 |
-| faultcov | 102 | test-unit-mbist | 38 |
-| test-unit-tap | 84 | test-regs, coverage, elab, test-mbist-model, lint | 30, 7, 6, 4, 4 |
+| mutants | 4,661 | test-unit-occ | 80 |
+| test-top | 4,202 | test-unit-misr | 72 |
+| formal | 624 | test-unit-gold | 66 |
+| test-model | 404 | test-ate-model | 58 |
+| test-cut | 202 | test-unit-ate | 48 |
+| test-unit-seq | 133 | test-unit-sync, test-unit-diag | 46, 45 |
+| faultcov | 124 | test-unit-mbist | 36 |
+| test-unit-tap | 93 | test-regs, coverage, elab, lint, test-mbist-model | 30, 9, 5, 4, 3 |
 
 The previous recorded run, of 1,058 tests, took 221.5 CPU-minutes. Suites that
 did not change took 1.4 to 1.6 times their figures here in it (test-model 477 s,
@@ -450,7 +450,7 @@ Each line gives the issue and its reason. dv/known_issues.txt lists the tests
 that fail on purpose and do not fail CI.
 
 - Layout: the routed timing figures of commits before this one, release 1.0's among them, were taken without the routed wiring (see Synthesis and layout), so no layout of earlier RTL is known to meet timing; none was laid out again. The smallest margins of this commit's layout are 0.12 ns of fast-corner hold on clk_mux_sys and 0.30 ns of slow-corner setup on clk_sys, from one run with one seed.
-- The clean-clone CI run of this commit took 151.3 CPU-minutes, just over the specification's limit of 150, beside a layout run for most of its time. The suites were not made cheaper in this change; the tests added here cost about 35 s (occ 1 ns build), 30 s (ate unit tests), 30 s (top-level parked tests) and 2 s (the new proof) of CPU, and the 23 new mutant rows about 800 s.
+- The clean-clone CI run of this commit took 184.4 CPU-minutes, over the specification's limit of 150. The run before it, of the same 1,194 tests on the same RTL, took 151.3 beside a layout run: seven of the nine unit benches took within 4 s of the same CPU time in both, and test-unit-tap, test-unit-seq, mutants, test-top, formal, test-model, test-cut and faultcov 1.1 to 1.4 times as much in this run. What changed between the two runs was not measured. The suites were not made cheaper in this change.
 - make gl, zero delay: in each falling-phase group gate the enable flop u_occ.fall_enable[g] is clocked from clk_sys through one cell (the clk_sys_n inverter) and the gate's latch through three (the mux's clk_sys gate, its merge cell and the gate's own inverter), so in the zero-delay netlist run the enable changes in the same time step as the latch closes. Icarus resolves that tie as the RTL intends and every check passes, but a netlist with another cell count on either branch could show the early falling-phase pulse that failed make gl on the memory BIST RTL as first landed. In silicon the GATE hold check of sg13g2_slgcp_1 governs, which the routed timing checks and this commit's layout meets. The bench gives only the boundaries that the design does not own (dom_so and dom_mb_rdata) a clock-to-output delay of 50 ps, so this internal tie is not modelled.
 - diag_short_buffer fails and is listed in dv/known_issues.txt: after a failing RUN_SLICE of 32 patterns at chain length 10 with diagnosis, one word of the capture buffer (row 0, DIAG_DATA1, bit 18) differs from the model, while DIAG, the cycle counts and the other 149 rows agree. The cause is the testbench: its stuck-at defect is forced whenever group 1 is clocked with scan enable low, also in functional operation between sessions, and below chain length 150 the state it leaves reaches the diagnostic unload, where the model starts the rerun from reset. On a copy of the testbench with the force limited to test mode the test passed. The bench is not changed yet, because the tests that pass with the defect would change too, and constrained-random diagnostic cases with a short chain and a defect can meet the same difference.
 - A system reset alone, with tck running, can cut a COMP_STATUS word in flight that the tck side still takes, and the source can then accept a new word before it sees busy. The old word's acknowledge answers the new one, so a COMP_STATUS value from before the reset reaches the tck copy and the next one is lost until the following refresh. The network answer crossing has the same structure, but the network ignores such an answer because its request is no longer pending. The proof wtn_fv_sync_handshake:stopped_dst therefore assumes that the source reset rises only while the destination reset is high, and fails without that assumption, as the earlier RTL does. Found by the proof, present before the tck handshake change, not mended.
