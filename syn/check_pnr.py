@@ -6,7 +6,8 @@ usage: syn/check_pnr.py [build folder, default $BUILD or build]
 
 Fails, printing every reason, on a missing report or section, a driven net whose extracted
 wiring the timing did not read, an unrouted net, a router DRC violation, an antenna violation,
-or negative setup, hold, recovery or removal slack of any clock at the slow or fast corner. A report it cannot parse is a failure, never a pass.
+or negative setup, hold, recovery or removal slack of any clock at the slow or fast corner. A
+report it cannot parse is a failure, never a pass.
 """
 
 import os
